@@ -409,30 +409,37 @@ b2 and a2, and at the edge the active set loads the section's shadow slice. On a
 pre-term operands are (x[n], x1, y1) as always; on an empty slot they are (x1, x2, y2), so P is
 recomputed with the new set for the state the next sample will see.
 
-Swap on a valid slot (SECTIONS = 3, commit in cycle c, samples A, B, C on the pins)::
+Swap on a valid slot (SECTIONS = 3, commit accepted in cycle c, samples A, B, C ... on the
+pins; ``*`` marks the slot carrying the marker; the active-set rows show what each section's
+closing path uses in that cycle)::
 
-  cycle        c      c+1    c+2    c+3    c+4    c+5
-  clk        _/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_/‾\_
-  coef_commit  ‾‾‾‾‾‾\______________________________________
-  adc_valid    ‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
-  adc_data     A      B      C      D      E      F
-  s1           .      A*     B      C      D      E      * = marker, A uses the old set
-  section 0            swaps  (edge c+2: active <= shadow slice 0; B onwards new)
-  s2           .      .      A*     B      C      D
-  section 1                   swaps
-  s3           .      .      .      A*     B      C
-  section 2                          swaps
-  coef_busy    ______/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾\______________
+  cycle          c      c+1    c+2    c+3    c+4    c+5
+  coef_commit    1      0      0      0      0      0
+  adc_valid      1      1      1      1      1      1
+  adc_data       A      B      C      D      E      F
+  s1             .      A*     B      C      D      E
+  s2             .      .      A*     B      C      D
+  s3             .      .      .      A*     B      C
+  coef_busy      0      1      1      1      0      0
+  active set 0   old    old    new    new    new    new
+  active set 1   old    old    old    new    new    new
+  active set 2   old    old    old    old    new    new
 
-Swap on an empty slot: identical, with the marker in an empty slot; the pre-term of each section
-is recomputed from (x1, x2, y2) with the new b1, b2, a2 in the cycle the marker passes::
+A is filtered by the old set in every section, B and everything after by the new set. Section k
+loads its active set at edge c+2+k, the edge that moves the marker out of its incoming slot.
 
-  cycle        c      c+1    c+2    c+3    c+4
-  adc_valid    ______/‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾‾
-  adc_data     -      B      C      D      E
-  s1           .      -*     B      C      D      - = empty slot
-  s2           .      .      -*     B      C
-  s3           .      .      .      -*     B
+Swap on an empty slot: the same, with the marker in an empty slot (``-``). In the cycle the marker
+passes, each section recomputes P from (x1, x2, y2) with the new b1, b2, a2, so the next sample
+sees the pre-term of the new set::
+
+  cycle          c      c+1    c+2    c+3    c+4
+  coef_commit    1      0      0      0      0
+  adc_valid      0      1      1      1      1
+  adc_data       -      B      C      D      E
+  s1             .      -*     B      C      D
+  s2             .      .      -*     B      C
+  s3             .      .      .      -*     B
+  coef_busy      0      1      1      1      0
 
 Output stage and discriminator
 ==============================
