@@ -121,7 +121,8 @@ trig_pulse        out 1            one clock, with out_valid, for the sample on 
 ================= === ============ ===============================================================
 
 The discriminator settings are meant to be static. They are registered each clock inside the
-discriminator, so a change is seen by the sample that reaches the output stage one clock later.
+discriminator (reset value 0), so an output in cycle o is judged with the settings that were on the
+pins in cycle o - 2.
 
 Number formats
 ==============
@@ -236,7 +237,8 @@ data     SAMPLE_W   the sample, internal format
 ======== ========== =============================================================
 
 ``valid`` and ``swap`` are registered every clock. ``data``, ``ovr`` and ``sat`` are registered
-only with a valid sample (explicit enable) and are meaningless in an empty slot. Units take the
+only with a valid sample that is not being flushed (explicit enable) and are meaningless in an
+empty slot. Section 0 reads only the DATA_W integer bits of its slot's data. Units take the
 slot type as a type parameter; ``opah_pkg`` holds its default-width form.
 
 Biquad section
@@ -309,7 +311,8 @@ Saturation
 ----------
 
 A clamped valid sample sets the outgoing slot's ``sat`` (``sat`` in OR ``clamped``) and pulses
-the section's ``section_status_sat_set`` for the top's sticky ``sat_sticky[k]``. The clamped
+the section's ``section_status_sat_set`` for the top's sticky ``sat_sticky[k]``, which is set
+at the edge that registers the clamped sample: in cycle t+2+k for a sample on the pins in cycle t. The clamped
 value, not the unclamped one, is the state y1 that feeds back.
 
 Flush
@@ -376,7 +379,8 @@ anything else, or frame marked bad           ignored: no swap, active sets uncha
                                              coef_error set
 ============================================ ==========================================
 
-The bit counter and the bad mark restart after every commit seen while not busy.
+The bit counter and the bad mark restart after every commit seen while not busy. The loader does
+not see ``flush``: a commit accepted in a flush cycle still sends its marker.
 
 Busy and refusal
 ----------------
@@ -445,8 +449,8 @@ Output stage and discriminator
 ==============================
 
 The output stage rounds the last section's sample (Output rounding) and registers
-``out_data``, ``out_ovr`` and ``out_sat`` when the incoming slot is valid, and ``out_valid``
-every clock. The discriminator compares the same rounded value in the same cycle, so
+``out_data``, ``out_ovr`` and ``out_sat`` when the incoming slot is valid and not flushed, and
+``out_valid`` every clock. The discriminator compares the same rounded value in the same cycle, so
 ``trig_pulse`` is registered at the same edge as its sample.
 
 Discriminator rules, with the registered settings thr (signed), hyst (unsigned) and neg:
@@ -478,7 +482,8 @@ reset after edge r+1; the first inputs captured are those on the pins in cycle r
 edge r+2. Every output is at its reset value (0) up to and including cycle r+1.
 
 ``status_clear`` high in cycle c clears ``sat_sticky`` and ``coef_error`` at edge c+1; a new set
-event at the same edge wins over the clear.
+event at the same edge wins over the clear. A rejected or refused commit or a refused load in cycle
+c sets ``coef_error`` at edge c+1.
 
 ====================================== ==========================================================
 event                                  what the block does
@@ -552,6 +557,10 @@ throughput                          1 sample / clock  a long run with adc_valid 
 accuracy against float64 sosfilt    <= 2 LSB          largest error on stable filters,
                                                       outside saturation
 =================================== ================= ====================================
+
+The accuracy target is the requirement's at the default parameters. The reduced test set
+(GUARD_W = 4) has a larger error budget; there the benches check bit-exactness against the model,
+not the 2 LSB figure.
 
 Cover points: swap on a valid and on an empty slot in every section; clamp high and low in every
 section; a refused load, a refused commit, each wrong-count class; trigger fired, re-armed, and
