@@ -28,6 +28,17 @@ package opah_pkg;
     return coef_w + sample_w + 2;
   endfunction
 
+  // Merged sign-extension constant of one opah_booth_pp multiply, modulo 2^prod_w.
+  function automatic logic [127:0] booth_sign_const(input int mcand_w, input int mplier_w,
+                                                    input int prod_w);
+    logic [127:0] sign_const;
+    sign_const = '0;
+    for (int digit = 0; digit < (mplier_w + 1) / 2; digit++) begin
+      sign_const = sign_const - (128'd1 << (mcand_w + digit + digit));
+    end
+    return sign_const & ~({128{1'b1}} << prod_w);
+  endfunction
+
   // Default-width sample slot: what a sample carries between units. The data field is the
   // internal format, DATA_W integer and GUARD_W fraction bits; flags are meaningful with valid only.
   localparam int SAMPLE_W_DEFAULT = DATA_W_DEFAULT + GUARD_W_DEFAULT;
