@@ -14,7 +14,9 @@ VERIBLE_FORMAT ?= verible-verilog-format
 export TMPDIR ?= /tmp
 
 RTL_F := rtl/opah_shaper.f
-RTL_SRC := $(addprefix rtl/,$(shell cat $(RTL_F)))
+# The RTL folder compiled; a copy of rtl/ with a planted fault can be put in its place.
+RTL_DIR ?= rtl
+RTL_SRC = $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_F)))
 RTL_VLT := rtl/opah_shaper.vlt
 SV_FILES = $(shell find rtl tests formal -name '*.sv' -o -name '*.svh' | sort)
 # A reduced parameter set, run by lint, elab and the benches, so the parameters are shown to be real.
@@ -22,8 +24,8 @@ REDUCED_GENERICS := DATA_W=8 COEF_W=12 COEF_FRAC=10 GUARD_W=4 SECTIONS=2
 
 # Bench build and run flags shared by every Verilator bench: assertions on, random initial state.
 BENCH_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-                -Wno-fatal -j $(JOBS) --build-jobs $(JOBS) -CFLAGS -O1
-BENCH_RUNFLAGS := +verilator+rand+reset+2
+                -Wno-fatal -j $(JOBS) --build-jobs $(JOBS) -CFLAGS -O1 $(BENCH_EXTRA_VFLAGS)
+BENCH_RUNFLAGS := +verilator+rand+reset+2 $(BENCH_EXTRA_RUNFLAGS)
 
 require = command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
@@ -93,6 +95,7 @@ clean:
 	rm -rf $(BUILD)
 
 # Outside the per-landing CI: proofs, and synthesis and layout with the OpenROAD flow.
-.PHONY: formal synth pnr
+.PHONY: formal mutants synth pnr
 include formal/formal.mk
+include tests/mutants/mutants.mk
 include flow/flow.mk

@@ -1,0 +1,116 @@
+"""Accuracy of opah_shaper against SciPy's float64 sosfilt: for each case with a <case>.ref from the
+reference model, the largest |out_data - sosfilt| of the block's own outputs (<case>.out, written by
+the top-level bench) on the samples where the target applies (not clamped). Fails above the
+requirement (2 LSB) or above the specification's bound (internal bound of the .ref + 0.5 LSB output
+rounding), and when no case gives a figure.
+
+usage: accuracy.py --vectors DIR --outputs DIR CASE...
+"""
+
+import argparse
+import pathlib
+import re
+import sys
+
+REQUIREMENT_LSB = 2.0
+OUTPUT_ROUNDING_LSB = 0.5
+# float64 sosfilt against an exact integer cascade: slack for the reference's own rounding.
+FLOAT_SLACK_LSB = 1e-6
+BOUND_PATTERN = re.compile(r"error_bound\s+([0-9.eE+-]+)\s+LSB")
+
+
+class AccuracyError(Exception):
+    pass
+
+
+def read_ref(path):
+    bound = None
+    rows = []
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.strip()
+            if text.startswith("#"):
+                match = BOUND_PATTERN.search(text)
+                if match:
+                    bound = float(match.group(1))
+                continue
+            fields = text.split()
+            if len(fields) != 2 or fields[1] not in ("0", "1"):
+                raise AccuracyError(f"{path}:{number}: expected '<sosfilt value> <0|1>'")
+            rows.append((float(fields[0]), fields[1] == "1"))
+    return bound, rows
+
+
+def read_out(path):
+    values = []
+    with open(path, encoding="ascii") as handle:
+        for number, line in enumerate(handle, 1):
+            try:
+                values.append(int(line))
+            except ValueError as error:
+                raise AccuracyError(f"{path}:{number}: not an integer sample") from error
+    return values
+
+
+def check_case(name, vectors, outputs):
+    """Returns (largest error, samples compared, samples excluded, bound or None)."""
+    bound, rows = read_ref(vectors / f"{name}.ref")
+    out_path = outputs / f"{name}.out"
+    if not out_path.is_file():
+        raise AccuracyError(f"{out_path} missing: the bench did not run")
+    values = read_out(out_path)
+    if len(values) != len(rows):
+        raise AccuracyError(f"{len(values)} block outputs for {len(rows)} reference samples")
+    errors = [abs(value - reference) for value, (reference, applies) in zip(values, rows) if applies]
+    if not errors:
+        raise AccuracyError("no sample where the target applies")
+    return max(errors), len(errors), len(rows) - len(errors), bound
+
+
+def main():
+    parser = argparse.ArgumentParser(description="block output against float64 sosfilt")
+    parser.add_argument("--vectors", required=True, type=pathlib.Path)
+    parser.add_argument("--outputs", required=True, type=pathlib.Path)
+    parser.add_argument("cases", nargs="+")
+    args = parser.parse_args()
+    failed = False
+    worst = None
+    measured = 0
+    for name in args.cases:
+        if not (args.vectors / f"{name}.ref").is_file():
+            print(f"accuracy {name}: no .ref (not a single stable set), not measured")
+            continue
+        try:
+            error, compared, excluded, bound = check_case(name, args.vectors, args.outputs)
+        except (AccuracyError, OSError) as problem:
+            print(f"FAIL accuracy {name}: {problem}")
+            failed = True
+            continue
+        measured += 1
+        worst = error if worst is None else max(worst, error)
+        if bound is None:
+            bound_text = "the .ref gives no bound"
+            spec_limit = None
+        else:
+            spec_limit = bound + OUTPUT_ROUNDING_LSB
+            bound_text = (f"spec bound {spec_limit:.4f} LSB ({bound:.4f} internal + "
+                          f"{OUTPUT_ROUNDING_LSB} output rounding)")
+        verdict = "ok"
+        if error > REQUIREMENT_LSB:
+            verdict = f"FAIL above the requirement {REQUIREMENT_LSB} LSB"
+        elif spec_limit is not None and error > spec_limit + FLOAT_SLACK_LSB:
+            verdict = "FAIL above the specification's bound"
+        failed |= verdict != "ok"
+        print(f"accuracy {name}: largest |error| {error:.4f} LSB over {compared} samples "
+              f"({excluded} clamped, excluded); {bound_text}; requirement <= "
+              f"{REQUIREMENT_LSB} LSB: {verdict}")
+    if measured == 0:
+        print("FAIL accuracy: no case with a .ref, accuracy not measured")
+        return 1
+    print(f"ACCURACY largest |error| {worst:.4f} LSB over {measured} cases, requirement <= "
+          f"{REQUIREMENT_LSB} LSB{' (FAILED)' if failed else ''}")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
