@@ -450,7 +450,8 @@ Output stage and discriminator
 
 The output stage rounds the last section's sample (Output rounding) and registers
 ``out_data``, ``out_ovr`` and ``out_sat`` when the incoming slot is valid and not flushed, and
-``out_valid`` every clock. The discriminator compares the same rounded value in the same cycle, so
+``out_valid`` every clock. The swap marker leaving the last section ends there: the output stage
+has no use for it. The discriminator compares the same rounded value in the same cycle, so
 ``trig_pulse`` is registered at the same edge as its sample.
 
 Discriminator rules, with the registered settings thr (signed), hyst (unsigned) and neg:
