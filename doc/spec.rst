@@ -379,7 +379,9 @@ anything else, or frame marked bad           ignored: no swap, active sets uncha
                                              coef_error set
 ============================================ ==========================================
 
-The bit counter and the bad mark restart after every commit seen while not busy. The loader does
+A rejected frame's bits stay in the shadow chain (they are what ``coef_sdo`` reads back next);
+only the active sets are untouched. The bit counter and the bad mark restart after every commit
+seen while not busy. The loader does
 not see ``flush``: a commit accepted in a flush cycle still sends its marker.
 
 Busy and refusal
