@@ -1,0 +1,16 @@
+# Mutant m25: opah_csa_3to2 unmutated (gold/) against the faulted copy (rtl/) at WIDTH 26,
+# the reduced ACC_W (COEF_W 12 + SAMPLE_W 12 + 2).
+# The block builds the cell only inside opah_csa_tree at WIDTH = ACC_W, at least 11 at any legal
+# parameter set, so the faulted WIDTH 1 branch is never elaborated there.
+# Run by run_mutants.sh from the mutant's build folder, which holds both copies.
+[gold]
+read_slang --top opah_csa_3to2 -G WIDTH=26 gold/opah_csa_3to2.sv
+prep -top opah_csa_3to2
+
+[gate]
+read_slang --top opah_csa_3to2 -G WIDTH=26 rtl/opah_csa_3to2.sv
+prep -top opah_csa_3to2
+
+[strategy sat]
+use sat
+depth 1
