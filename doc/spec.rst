@@ -569,6 +569,10 @@ Cover points: swap on a valid and on an empty slot in every section; clamp high 
 section; a refused load, a refused commit, each wrong-count class; trigger fired, re-armed, and
 suppressed while disarmed; flush with a swap in flight; status_clear racing a set.
 
+Mutants (``make mutants``, table in ``tests/mutants``): 30 one-line faults on lines drawn once
+with a fixed seed, half in control logic, each applied to a copy of the RTL and run against the
+bench that must catch it; a survivor gets a new test or an equivalence proof.
+
 Formal (``formal/``, SymbiYosys, complete proofs): out_valid follows adc_valid by exactly LATENCY;
 a coefficient set never changes mid-sample (epoch tracking); saturation never wraps; the trigger
 is one clock long and silent during reset; the Booth and carry-save datapath equals a plain
