@@ -94,8 +94,9 @@ elab:
 clean:
 	rm -rf $(BUILD)
 
-# Outside the per-landing CI: proofs, and synthesis and layout with the OpenROAD flow.
-.PHONY: formal mutants synth pnr
+# Proofs and mutants; and, outside the per-landing CI, synthesis, layout and gate-level runs.
+.PHONY: formal mutants synth pnr gatelevel
 include formal/formal.mk
 include tests/mutants/mutants.mk
 include flow/flow.mk
+include flow/gatelevel.mk

@@ -10,6 +10,7 @@ and the flow runs in `build/flow/`, outside the tracked files.
 | `constraint.sdc` | the clock, the port delays and the one exception, each with its reason |
 | `flow.mk` | the `synth` and `pnr` targets of the top Makefile |
 | `report.tcl` | cell count, slack at both corners, the closing path of every section, routing and DRC checks |
+| `gatelevel.mk` | the `gatelevel` target: the synthesized netlist in Icarus and Verilator (benches in `tests/gate`) |
 
 ## Running
 
@@ -80,3 +81,47 @@ buffering, in `make pnr`.
 After layout (`make pnr`): not run to completion yet. No figures after placement are recorded
 here; the release checks (every net routed, no DRC violation, no negative setup or hold slack at
 either corner) have not been shown to pass.
+
+## Gate-level
+
+```
+make gatelevel    # after make synth; GATE_NETLIST=<file> names another netlist
+```
+
+`flow/gatelevel.mk` simulates the synthesized netlist (`build/flow/results/sky130hd/opah_shaper/base/1_2_yosys.v`)
+on the kit's functional cell models from `$(PDK_ROOT)` (`-DFUNCTIONAL`), at the default parameters,
+the only ones synthesized. It fails when the netlist is missing, older than the RTL, its file list
+or `config.mk`, or when the cell models are not found.
+
+- Icarus, `tests/gate/tb_gate_reset.sv`, unit clock-to-Q delay in the flops: every input and
+  `rst_n` unknown for 4 cycles, and every control output required unknown then, so the start is
+  really from X; `rst_n` asserted mid-cycle with the inputs still unknown, and every output 0 in
+  that cycle and the next; then the first 700 cycles of the `swap_toggle` vectors (their own reset
+  and release, a frame shifted in, the swap committed at cycle 452 and filtered output after it),
+  every output compared every cycle, and `out_valid`, `trig_pulse`, `coef_busy`, `coef_error`,
+  `coef_sdo`, `sat_sticky`, `out_ovr`, `out_sat` and `out_data` required known in every cycle from
+  the reset on. `GATE_CYCLES=0` plays the whole case.
+- Verilator: the top-level bench (`tests/top`) on all seven cases, the netlist behind a stand-in
+  top with the RTL's parameters and ports (`tests/gate/opah_shaper_gates_wrap.sv`). It is built
+  without the checkers, which bind to RTL internals a flat netlist does not have: this run has no
+  SVA and no cover counts. Its two flop cells, `dfrtp_1` and `dfstp_1`, are behavioral stand-ins
+  (`tests/gate`); the combinational cells are the kit's. With the kit's table-based flops,
+  Verilator 5.052 lets a flop take its neighbour's new value on the same edge (an 8-flop shift
+  chain moves two places in one clock; Icarus runs the same models right), and the netlist failed
+  on `coef_sdo` from the first bit shifted. The target refuses a netlist with any other
+  sequential cell.
+
+Results on the netlist of the synthesis recorded above (44,776 cells, the same RTL and settings):
+
+| run | result |
+|---|---|
+| Icarus, `swap_toggle`, 700 cycles | pass: outputs 0 in reset with unknown inputs; 696 cycles after the release, every control output known, every output the model's; 379 output samples |
+| Icarus, whole `swap_toggle` (`GATE_CYCLES=0`, 3 min 35 s) | pass: 2,476 cycles, 1,230 output samples, five commits |
+| Verilator, `tone`, `impulse_near_circle`, `step_saturation`, `swap_toggle`, `random`, `bad_frames`, `throughput` | pass: every cycle of every case compared, latency 5 to `out_valid` and `trig_pulse`, throughput 1.000 samples per clock |
+
+`make gatelevel` took 4 min 52 s on 8 cores with other jobs running, 4 minutes of it the Verilator
+build (unoptimized C++; at the bench's usual `-Os` on 6 jobs it took 18 minutes), and 1 minute when
+that build is up to date. Faults planted in copies of the netlist, in the build folder: `out_valid`
+or a `sat_sticky` flop without reset failed the reset check; `out_data[3]` taken from bit 4's input
+failed the comparison in Icarus (339 fields in 700 cycles) and in Verilator (`swap_toggle`,
+`random`).
