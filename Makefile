@@ -75,6 +75,7 @@ include tests/unit/loader/bench.mk
 include tests/unit/disc/bench.mk
 include tests/unit/stages/bench.mk
 include tests/top/bench.mk
+include tests/coverage.mk
 
 # Yosys reads the whole design at the default and the reduced parameters and fails on any latch,
 # combinational loop, undriven or multiply driven net, or register initial value.

@@ -45,6 +45,7 @@ vec=$(2)/$(3).vec; log=$(4)/$(3).log; extra=""; \
 if [ "$(3)" = throughput ]; then extra="+throughput_min=$(TOP_THROUGHPUT_MIN)"; fi; \
 if [ ! -f $$vec ]; then echo "FAIL $(5)/$(3): $$vec missing"; fail=1; \
 elif timeout $(TOP_RUN_TIMEOUT) $(1) $(BENCH_RUNFLAGS) +verilator+seed+$(TOP_SEED) +vec=$$vec \
+    $(call bench_cov_file,$(5)_$(3)) \
     +out=$(4)/$(3).out +case=$(3) $$extra > $$log 2>&1 && grep -q "^PASS top/$(3):" $$log; then \
   sed -n 's|^PASS top/|PASS $(5)/|p' $$log; \
 else tail -n 15 $$log; echo "FAIL $(5)/$(3): see $$log"; fail=1; fi

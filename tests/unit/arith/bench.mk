@@ -17,6 +17,7 @@ test-arith:
 	  $(RTL_VLT) $(ARITH_RTL_DIR)/opah_pkg.sv -y $(ARITH_RTL_DIR) $(ARITH_TB_SRC) \
 	  > $(ARITH_BUILD)/build.log 2>&1 || { tail -n 40 $(ARITH_BUILD)/build.log; exit 1; }
 	timeout 600 $(ARITH_BUILD)/obj/Vtb_opah_arith $(BENCH_RUNFLAGS) +verilator+seed+$(ARITH_SEED) \
+	  $(call bench_cov_file,arith) \
 	  2>&1 | tee $(ARITH_BUILD)/run.log
 	@grep -q '^PASS tb_opah_arith:' $(ARITH_BUILD)/run.log \
 	  || { echo "test-arith: no PASS line" >&2; exit 1; }

@@ -33,6 +33,7 @@ test-biquad-$(1):
 	  > $$(BIQUAD_BUILD)/$(1)/build.log 2>&1 || { tail -n 40 $$(BIQUAD_BUILD)/$(1)/build.log; exit 1; }
 	timeout 600 $$(BIQUAD_BUILD)/$(1)/obj/Vtb_opah_biquad $$(BENCH_RUNFLAGS) \
 	  +verilator+seed+$$(BIQUAD_SIM_SEED) +vectors=$$(BIQUAD_BUILD)/$(1)/vectors.vec \
+	  $$(call bench_cov_file,biquad_$(1)) \
 	  2>&1 | tee $$(BIQUAD_BUILD)/$(1)/run.log
 	@grep -q '^PASS tb_opah_biquad:' $$(BIQUAD_BUILD)/$(1)/run.log \
 	  || { echo "test-biquad-$(1): no PASS line" >&2; exit 1; }

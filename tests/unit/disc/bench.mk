@@ -17,7 +17,8 @@ test-disc:
 	    --top-module tb_opah_trigger_disc $$(echo "$$generics" | tr ',' '\n' | sed 's/^/-G/') \
 	    -Mdir $$dir/obj -o ../tb >$$dir/build.log 2>&1 \
 	    || { cat $$dir/build.log >&2; echo "test-disc: $$name build failed" >&2; exit 1; }; \
-	  $$dir/tb $(BENCH_RUNFLAGS) +verilator+seed+$$seed >$$dir/run.log 2>&1 \
+	  $$dir/tb $(BENCH_RUNFLAGS) +verilator+seed+$$seed $(call bench_cov_file,disc_$$name) \
+	    >$$dir/run.log 2>&1 \
 	    || { cat $$dir/run.log >&2; echo "test-disc: $$name failed" >&2; exit 1; }; \
 	  grep '^PASS tb_opah_trigger_disc' $$dir/run.log \
 	    || { cat $$dir/run.log >&2; echo "test-disc: $$name gave no PASS line" >&2; exit 1; }; \

@@ -18,7 +18,8 @@ test-stages:
 	    --top-module tb_opah_stages $$(echo "$$generics" | tr ',' '\n' | sed 's/^/-G/') \
 	    -Mdir $$dir/obj -o ../tb >$$dir/build.log 2>&1 \
 	    || { cat $$dir/build.log >&2; echo "test-stages: $$name build failed" >&2; exit 1; }; \
-	  $$dir/tb $(BENCH_RUNFLAGS) +verilator+seed+$$seed >$$dir/run.log 2>&1 \
+	  $$dir/tb $(BENCH_RUNFLAGS) +verilator+seed+$$seed $(call bench_cov_file,stages_$$name) \
+	    >$$dir/run.log 2>&1 \
 	    || { cat $$dir/run.log >&2; echo "test-stages: $$name failed" >&2; exit 1; }; \
 	  grep '^PASS tb_opah_stages' $$dir/run.log \
 	    || { cat $$dir/run.log >&2; echo "test-stages: $$name gave no PASS line" >&2; exit 1; }; \
