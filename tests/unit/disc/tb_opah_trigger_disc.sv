@@ -48,20 +48,8 @@ module tb_opah_trigger_disc #(
   initial clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;
 
-  // xorshift32 on a fixed seed: the same stream on every run and every simulator.
-  int unsigned rng_state = 32'h2468_ace1 ^ SEED;
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-  function automatic bit random_bit();
-    return next_random() % 2 == 1;
-  endfunction
-  function automatic int random_between(int low, int high);
-    return low + int'(next_random() % (high - low + 1));
-  endfunction
+  // Fixed-seed xorshift32 stream: the same draws on every run and every simulator.
+  tb_xorshift_pkg::xorshift32 rng = new(32'h2468_ace1 ^ SEED);
 
   // Reference: settings registered every clock, armed flag, registered pulse. Plain integers, so
   // the negation and thr - hyst cannot wrap.
@@ -362,28 +350,26 @@ module tb_opah_trigger_disc #(
       int value;
       int pick;
       int rst_event = 0;
-      if (next_random() % 500 == 0) begin
-        pick = next_random() % 8;
-        if (pick == 0) set_settings(SAMPLE_MIN, next_random() % 4, random_bit());
-        else if (pick == 1) set_settings(SAMPLE_MAX, next_random() % 4, random_bit());
-        else if (pick == 2)
-          set_settings(random_between(SAMPLE_MIN, SAMPLE_MAX), HYST_MAX, random_bit());
+      if (rng.next() % 500 == 0) begin
+        pick = rng.next() % 8;
+        if (pick == 0) set_settings(SAMPLE_MIN, rng.next() % 4, rng.flip());
+        else if (pick == 1) set_settings(SAMPLE_MAX, rng.next() % 4, rng.flip());
+        else if (pick == 2) set_settings(rng.between(SAMPLE_MIN, SAMPLE_MAX), HYST_MAX, rng.flip());
         else
-          set_settings(random_between(SAMPLE_MIN / 2, SAMPLE_MAX / 2), random_between(
-                       0, (1 << (DATA_W - 2)) - 1) >> (next_random() % DATA_W), random_bit());
+          set_settings(rng.between(SAMPLE_MIN / 2, SAMPLE_MAX / 2), rng.between(
+                       0, (1 << (DATA_W - 2)) - 1) >> (rng.next() % DATA_W), rng.flip());
       end
-      pick = next_random() % 16;
-      if (pick < 2) value = random_bit() ? SAMPLE_MIN : SAMPLE_MAX;
+      pick = rng.next() % 16;
+      if (pick < 2) value = rng.flip() ? SAMPLE_MIN : SAMPLE_MAX;
       else if (pick < 8) begin
         value = (settings.negative ? -settings.threshold : settings.threshold) +
-            random_between(-settings.hysteresis - 3, 3);
+            rng.between(-settings.hysteresis - 3, 3);
         value = (value > SAMPLE_MAX) ? SAMPLE_MAX : (value < SAMPLE_MIN) ? SAMPLE_MIN : value;
-      end else value = random_between(SAMPLE_MIN, SAMPLE_MAX);
+      end else value = rng.between(SAMPLE_MIN, SAMPLE_MAX);
       if (!rst_n) rst_event = 2;
-      else if (next_random() % 3000 == 0) rst_event = 1;
+      else if (rng.next() % 3000 == 0) rst_event = 1;
       // No sample in the cycle of a reset release: the settings registers are then still at reset.
-      sample (value, (next_random() % 4 != 0) && rst_event != 2, next_random() % 200 == 0,
-              rst_event);
+      sample (value, (rng.next() % 4 != 0) && rst_event != 2, rng.next() % 200 == 0, rst_event);
     end
   endtask
 

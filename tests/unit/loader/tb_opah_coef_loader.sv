@@ -67,20 +67,8 @@ module tb_opah_coef_loader #(
   initial clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;
 
-  // xorshift32 on a fixed seed: the same stream on every run and every simulator.
-  int unsigned rng_state = 32'h1234_5678 ^ SEED;
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-  function automatic bit random_bit();
-    return next_random() % 2 == 1;
-  endfunction
-  function automatic int unsigned random_below(int unsigned limit);
-    return next_random() % limit;
-  endfunction
+  // Fixed-seed xorshift32 stream: the same draws on every run and every simulator.
+  tb_xorshift_pkg::xorshift32 rng = new(32'h1234_5678 ^ SEED);
 
   // Send order of the frame table: section 0 first, b0 b1 b2 a1 a2, each word MSB first.
   function automatic void frame_send_order(input frame_words_t words, ref logic bits[$]);
@@ -104,7 +92,7 @@ module tb_opah_coef_loader #(
     frame_words_t words;
     for (int section = 0; section < SECTIONS; section++)
     for (int word = 0; word < WORDS; word++)
-    words[section][word] = COEF_W'({next_random(), next_random()});
+    words[section][word] = COEF_W'({rng.next(), rng.next()});
     return words;
   endfunction
 
@@ -311,7 +299,7 @@ module tb_opah_coef_loader #(
   task automatic load_random_bits(int count, bit commit_last);
     logic bits[$];
     logic none[$];
-    for (int index = 0; index < count; index++) bits.push_back(random_bit());
+    for (int index = 0; index < count; index++) bits.push_back(rng.flip());
     load_bits(bits, none, commit_last);
   endtask
 
@@ -493,31 +481,30 @@ module tb_opah_coef_loader #(
   task automatic random_cases();
     for (int frame = 0; frame < RANDOM_FRAMES; frame++) begin
       int length;
-      int pick = random_below(10);
+      int pick = rng.below(10);
       if (pick < 5) length = FRAME_BITS;
       else if (pick == 5) length = FRAME_BITS - 1;
       else if (pick == 6) length = FRAME_BITS + 1;
-      else length = random_below(FRAME_BITS + 8);
+      else length = rng.below(FRAME_BITS + 8);
       for (int index = 0; index < length; index++) begin
         stim_t stim;
-        while (random_below(
+        while (rng.below(
             8
         ) == 0) begin
-          stim = make_stim(0, random_bit(), random_below(200) == 0, random_below(50) == 0);
+          stim = make_stim(0, rng.flip(), rng.below(200) == 0, rng.below(50) == 0);
           run_cycle(stim);
         end
-        stim = make_stim(1, random_bit(), 0, random_below(50) == 0);
-        stim.commit = (index == length - 1) && random_below(2) == 0;
-        if (random_below(5000) == 0) run_cycle(stim, 1);
+        stim = make_stim(1, rng.flip(), 0, rng.below(50) == 0);
+        stim.commit = (index == length - 1) && rng.below(2) == 0;
+        if (rng.below(5000) == 0) run_cycle(stim, 1);
         else if (!rst_n) run_cycle(stim, 2);
         else run_cycle(stim);
       end
       if (!rst_n) run_cycle(make_stim(0, 0, 0, 0), 2);
-      if (!model.busy()) run_cycle(make_stim(0, 0, 1, random_below(4) == 0));
+      if (!model.busy()) run_cycle(make_stim(0, 0, 1, rng.below(4) == 0));
       // Requests while busy, sometimes.
       for (int busy_cycle = 0; busy_cycle < SECTIONS + 1; busy_cycle++)
-      run_cycle(make_stim(
-                random_below(3) == 0, random_bit(), random_below(3) == 0, random_below(4) == 0));
+      run_cycle(make_stim(rng.below(3) == 0, rng.flip(), rng.below(3) == 0, rng.below(4) == 0));
     end
   endtask
 

@@ -121,22 +121,8 @@ module tb_opah_stages #(
   initial clk = 1'b0;
   always #(HALF_PERIOD) clk = ~clk;
 
-  // xorshift32 on a fixed seed: the same stream on every run and every simulator.
-  int unsigned rng_state = 32'h1357_9bdf ^ SEED;
-  function automatic int unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
-    return rng_state;
-  endfunction
-  function automatic bit random_bit();
-    return next_random() % 2 == 1;
-  endfunction
-  function automatic longint random_between(longint low, longint high);
-    longint unsigned span = longint'(high - low + 1);
-    longint unsigned draw = {next_random(), next_random()};
-    return low + longint'(draw % span);
-  endfunction
+  // Fixed-seed xorshift32 stream: the same draws on every run and every simulator.
+  tb_xorshift_pkg::xorshift32 rng = new(32'h1357_9bdf ^ SEED);
 
   longint cycle_count = 0;
   // +checkers_only: bench mismatches are counted instead of fatal, so a planted fault shows whether
@@ -563,29 +549,29 @@ module tb_opah_stages #(
   task automatic random_cases();
     for (int index = 0; index < RANDOM_CYCLES; index++) begin
       stim_t stim = idle_stim();
-      int pick = next_random() % 8;
-      longint k = random_between(SAMPLE_MIN, SAMPLE_MAX);
+      int pick = rng.next() % 8;
+      longint k = rng.between_wide(SAMPLE_MIN, SAMPLE_MAX);
       stim.adc_data = (pick == 0) ? SAMPLE_MAX : (pick == 1) ? SAMPLE_MIN : k;
-      stim.adc_valid = next_random() % 4 != 0;
-      stim.adc_ovr = next_random() % 8 == 0;
-      stim.swap_in = next_random() % 16 == 0;
-      stim.in_flush = next_random() % 32 == 0;
-      pick = next_random() % 8;
+      stim.adc_valid = rng.next() % 4 != 0;
+      stim.adc_ovr = rng.next() % 8 == 0;
+      stim.swap_in = rng.next() % 16 == 0;
+      stim.in_flush = rng.next() % 32 == 0;
+      pick = rng.next() % 8;
       if (pick < 3)
         stim.slot_data = k * ONE + ((pick == 0) ? HALF : (pick == 1) ? -HALF : HALF - 1);
-      else if (pick == 3) stim.slot_data = random_bit() ? Y_MAX : Y_MIN;
-      else stim.slot_data = random_between(Y_MIN, Y_MAX);
+      else if (pick == 3) stim.slot_data = rng.flip() ? Y_MAX : Y_MIN;
+      else stim.slot_data = rng.between_wide(Y_MIN, Y_MAX);
       if (stim.slot_data > Y_MAX) stim.slot_data = Y_MAX;
       if (stim.slot_data < Y_MIN) stim.slot_data = Y_MIN;
-      stim.slot_valid = next_random() % 4 != 0;
-      stim.slot_swap  = next_random() % 16 == 0;
-      stim.slot_ovr   = next_random() % 4 == 0;
-      stim.slot_sat   = next_random() % 4 == 0;
-      stim.out_flush  = next_random() % 32 == 0;
-      for (int flag = 0; flag < STICKY_W; flag++) stim.sticky_set[flag] = next_random() % 16 == 0;
-      stim.sticky_clear = next_random() % 8 == 0;
+      stim.slot_valid = rng.next() % 4 != 0;
+      stim.slot_swap  = rng.next() % 16 == 0;
+      stim.slot_ovr   = rng.next() % 4 == 0;
+      stim.slot_sat   = rng.next() % 4 == 0;
+      stim.out_flush  = rng.next() % 32 == 0;
+      for (int flag = 0; flag < STICKY_W; flag++) stim.sticky_set[flag] = rng.next() % 16 == 0;
+      stim.sticky_clear = rng.next() % 8 == 0;
       if (!rst_n) stim.rst_event = 2;
-      else if (next_random() % 2000 == 0) stim.rst_event = 1;
+      else if (rng.next() % 2000 == 0) stim.rst_event = 1;
       run_cycle(stim);
     end
   endtask
@@ -623,10 +609,10 @@ module tb_opah_stages #(
     #1;
     check_sync("held at start");
     for (int round = 0; round < 400; round++) begin
-      low_run  = 1 + next_random() % 4;
-      high_run = next_random() % 7;
+      low_run  = 1 + rng.next() % 4;
+      high_run = rng.next() % 7;
       // Assert at a random point inside the cycle; the output must fall at once.
-      #(1 + next_random() % (2 * HALF_PERIOD - 3));
+      #(1 + rng.next() % (2 * HALF_PERIOD - 3));
       sync_rst_n = 1'b0;
       #1;
       check_sync("right after assert");
@@ -636,7 +622,7 @@ module tb_opah_stages #(
         check_sync("in reset");
       end
       // Release at a random point inside the cycle.
-      #(1 + next_random() % (2 * HALF_PERIOD - 3));
+      #(1 + rng.next() % (2 * HALF_PERIOD - 3));
       sync_rst_n = 1'b1;
       #1;
       check_sync("right after release");
