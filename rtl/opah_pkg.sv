@@ -1,6 +1,7 @@
 // opah_pkg: shared constants of the opah-shaper pulse shaper.
-// Widths come from the module parameters; this package holds the defaults, the frame layout,
-// the latency rule, the reset coefficient set and the default-width sample slot and coefficient set.
+// Widths come from the module parameters; this package holds the defaults, the frame layout, the
+// latency and accumulator-width rules, the Booth sign constant and the default-width sample slot
+// and coefficient set that units take as their type parameters' defaults.
 package opah_pkg;
 
   // Parameter defaults, as the specification lists them.
