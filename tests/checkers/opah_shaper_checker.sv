@@ -12,9 +12,12 @@ module opah_shaper_checker #(
     input logic clk,
     input logic rst_n,
     input logic adc_valid,
+    input logic adc_ovr,
     input logic coef_load,
     input logic coef_commit,
     input logic coef_busy,
+    input logic coef_error,
+    input logic coef_sdo,
     input logic flush,
     input logic [SECTIONS-1:0] sat_sticky,
     input logic signed [DATA_W-1:0] out_data,
@@ -68,6 +71,13 @@ module opah_shaper_checker #(
   always_ff @(posedge clk or negedge model_run) begin
     if (!model_run) valid_history_q <= '0;
     else valid_history_q <= {valid_history_q[LATENCY-2:0], adc_valid} & {LATENCY{~flush}};
+  end
+
+  // adc_ovr history beside it: bit j is the overrange flag of the sample taken j+1 edges ago.
+  logic [LATENCY-1:0] ovr_history_q;
+  always_ff @(posedge clk or negedge model_run) begin
+    if (!model_run) ovr_history_q <= '0;
+    else ovr_history_q <= {ovr_history_q[LATENCY-2:0], adc_ovr};
   end
 
   // Accepted commits from the loader pins: bits taken while not busy, counted with saturation;
@@ -143,6 +153,24 @@ module opah_shaper_checker #(
   a_latency_fixed :
   assert property (@(posedge clk) disable iff (!checks_on) out_valid == valid_history_q[LATENCY-1])
   else $error("out_valid %b, delayed adc_valid %b", out_valid, valid_history_q[LATENCY-1]);
+
+  // Each output carries its own sample's overrange flag: none is lost, added or moved.
+  a_output_tag :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      out_valid |-> out_ovr == ovr_history_q[LATENCY-1])
+  else
+    $error(
+        "out_ovr %b, overrange of the sample LATENCY clocks earlier %b",
+        out_ovr,
+        ovr_history_q[LATENCY-1]
+    );
+
+  // Every output pin is at its reset value, 0, in reset and in the cycle after release.
+  a_outputs_quiet_in_reset :
+  assert property (@(posedge clk) disable iff (!checks_on)
+      trigger_quiet |-> {out_valid, out_data, out_ovr, out_sat, trig_pulse, coef_busy, coef_error,
+                         coef_sdo, sat_sticky} == '0)
+  else $error("an output pin is not 0 during reset or in the cycle after release");
 
   // Trigger: one clock, only with its sample, silent in reset and in the cycle after release.
   a_trigger_single :

@@ -86,7 +86,7 @@ Not in either list: the multiply-add at 4x6 (`mac_4x6`, 14 rows of 12 bits in on
 | trigger one clock, silent in reset | tests/checkers/opah_trigger_disc_checker.sv, tests/checkers/opah_shaper_checker.sv |
 | arithmetic | no SVA checker; tests/unit/arith (bench against `*`) and the closing-sum property in opah_biquad_checker.sv |
 
-Not twinned in concurrent SVA when last read: the latency proof's out_ovr tag (that each output
-belongs to the sample LATENCY clocks earlier), the trigger_shaper rule that every output pin stays 0
-until rst_n has been high four cycles (the shaper checker covers trig_pulse only), and the
-arithmetic, which the arith bench checks by simulation instead.
+The latency proof's out_ovr tag and the trigger_shaper rule that every output pin is 0 in reset and
+in the cycle after release are twinned by `a_output_tag` and `a_outputs_quiet_in_reset` in
+tests/checkers/opah_shaper_checker.sv; both fired on a planted fault in a copy of the output stage.
+The arithmetic has no SVA twin: the arith bench checks it by simulation instead.
