@@ -568,6 +568,9 @@ not the 2 LSB figure.
 Cover points: swap on a valid and on an empty slot in every section; clamp high and low in every
 section; a refused load, a refused commit, each wrong-count class; trigger fired, re-armed, and
 suppressed while disarmed; flush with a swap in flight; status_clear racing a set.
+Wrong-count classes are 0, FRAME_BITS - 1, FRAME_BITS + 1, more (the counter saturated) and an
+exact count on a frame marked bad. The cover properties in ``tests/checkers`` are the list that
+``make coverage`` requires hit, with 90 % of the RTL's lines and branches.
 
 Mutants (``make mutants``, table in ``tests/mutants``): 30 one-line faults on lines drawn once
 with a fixed seed, half in control logic, each applied to a copy of the RTL and run against the
