@@ -51,14 +51,16 @@ Outside CI: `make synth`, `make pnr` (OpenROAD flow, needs `FLOW_HOME` and `PDK_
 | throughput | one sample per clock | 3000 outputs in 3000 cycles, 1.000 samples/clock | `make test` (top bench, throughput case) |
 | latency adc_valid to out_valid and to trig_pulse | no more than 6 clocks | 5 clocks for every sample of every case (the specification's fixed 5) | `make test` (top bench) |
 | accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.515 LSB largest (tone case) | `make test` (top bench, `tests/top/accuracy.py`) |
-| timing at 25 MHz, slow corner | no negative slack | +18.0 ns worst setup after synthesis, before placement | `make synth` |
+| timing at 25 MHz, slow corner | no negative slack | +18.0 ns worst setup after synthesis; +10.1 ns after global route (layout not completed) | `make synth`; `make pnr` |
 | code coverage of the RTL | 90 % lines and branches | 100 % lines (158/158), 100 % branches (78/78), 16/16 cover points | `make coverage` |
 
 ## Known issues
 
-- Layout not completed: `make pnr` has not run to the end, so every-net-routed, no router DRC
-  violation and no negative slack at both corners after routing are not shown; timing figures
-  are from synthesis only. Both corners use the kit's nominal RC rules.
+- Layout not completed: the one `make pnr` run passed placement, clock tree and global route
+  with no negative slack (+10.1 ns setup at the slow corner, +0.22 ns hold at the fast one) but
+  was stopped in detailed routing with 56,153 router violations after two iterations, so every
+  net routed, no router DRC violation and post-route slack are not shown (`flow/README.md`).
+  Both corners use the kit's nominal RC rules.
 - Arithmetic proofs at small widths only: Booth and carry-save against `*` is proved up to 7x7
   in `make formal` (8x8 in `make formal-slow`) and the two-product multiply-add at 4x4; larger
   widths did not finish. At the default widths the datapath is checked by simulation

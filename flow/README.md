@@ -78,9 +78,21 @@ The recovery check of the unbuffered reset net (one flop driving about 1,400 cle
 slow corner) is not part of these figures; it is timed after the clock tree and the reset
 buffering, in `make pnr`.
 
-After layout (`make pnr`): not run to completion yet. No figures after placement are recorded
-here; the release checks (every net routed, no DRC violation, no negative setup or hold slack at
-either corner) have not been shown to pass.
+After layout (`make pnr`): not run to completion. One run on 2026-12-18, with these settings and
+the RTL above, went through floorplan, placement, clock tree and global route in about an hour on
+8 cores and was stopped in detailed routing. The flow's own stage reports gave:
+
+| stage | figure |
+|---|---|
+| clock tree (`4_cts_final.rpt`) | worst setup slack +11.42 ns (slow), worst hold slack +0.20 ns (fast) |
+| global route (`5_global_route.rpt`) | worst setup slack +10.11 ns, slow corner, arrival 30.90 ns: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[52]`; worst hold slack +0.22 ns, fast corner; no negative slack, including the reset recovery checks; three global-route cells with an overflow of one track, all in pre-term carry-save trees |
+| detailed route | 67,892 violations after the first iteration, 56,153 after the second, when the run was stopped |
+
+So the release checks (every net routed, no router DRC violation, no negative slack after
+routing) have not been shown. The slow fall of the router's violation count points at routing
+congestion in the carry-save trees; a lower `PLACE_DENSITY` or a larger core is the first thing
+to try. `flow/report.tcl`'s final-stage branch (routed nets, DRC count, extracted timing) has not
+run yet.
 
 ## Gate-level
 
