@@ -1,7 +1,7 @@
 # Discriminator unit bench: opah_trigger_disc with the control checkers bound, at DATA_W 16 and at
 # the reduced DATA_W 8, each on a fixed seed.
 DISC_BUILD := $(BUILD)/disc
-DISC_TB := tests/common/tb_xorshift_pkg.sv tests/unit/disc/tb_opah_trigger_disc.sv
+DISC_TB := tests/common/tb_xorshift_pkg.sv tests/common/tb_verdict_pkg.sv tests/unit/disc/tb_opah_trigger_disc.sv
 DISC_CHECKERS := $(addprefix tests/checkers/,opah_coef_loader_checker.sv \
   opah_trigger_disc_checker.sv opah_input_stage_checker.sv opah_output_stage_checker.sv \
   opah_reset_sync_checker.sv opah_control_binds.sv)

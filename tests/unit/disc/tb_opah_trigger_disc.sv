@@ -105,15 +105,10 @@ module tb_opah_trigger_disc #(
   int flush_disarm_count = 0;
   int reset_count = 0;
 
-  // +checkers_only: bench mismatches are counted instead of fatal, so a planted fault shows whether
-  // the bound checkers alone catch it. Such a run never ends in PASS.
-  bit checkers_only = 0;
-  int ignored_mismatches = 0;
+  // Bench mismatches end the run; +checkers_only counts them instead (tb_verdict_pkg).
+  tb_verdict_pkg::bench_verdict verdict = new("tb_opah_trigger_disc");
   function automatic void fail(string what);
-    if (!checkers_only) $fatal(1, "FAIL tb_opah_trigger_disc: cycle %0d: %s", cycle_count, what);
-    if (ignored_mismatches == 0)
-      $display("bench mismatch ignored: cycle %0d: %s", cycle_count, what);
-    ignored_mismatches++;
+    verdict.fail(cycle_count, what);
   endfunction
 
   task automatic check_outputs();
@@ -374,7 +369,6 @@ module tb_opah_trigger_disc #(
   endtask
 
   initial begin
-    checkers_only = $test$plusargs("checkers_only");
     model = new();
     model.reset();
     settings = '{default: 0};
@@ -401,12 +395,7 @@ module tb_opah_trigger_disc #(
            suppressed_count,
            flush_disarm_count
            ));
-    if (checkers_only)
-      $fatal(
-          1,
-          "FAIL tb_opah_trigger_disc: no assertion fired (checkers only), %0d bench mismatches",
-          ignored_mismatches
-      );
+    verdict.require_full_run();
     $display("%s", {$sformatf("PASS tb_opah_trigger_disc: DATA_W %0d seed %0d: %0d cycles, ",
                               DATA_W, SEED, cycle_count),
                     $sformatf

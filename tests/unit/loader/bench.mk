@@ -1,7 +1,7 @@
 # Loader unit bench: opah_coef_loader with the control checkers bound, at the default parameters and
 # at a small set (COEF_W 12, COEF_FRAC 10, SECTIONS 2), each on a fixed seed.
 LOADER_BUILD := $(BUILD)/loader
-LOADER_TB := tests/common/tb_xorshift_pkg.sv tests/unit/loader/tb_opah_coef_loader.sv
+LOADER_TB := tests/common/tb_xorshift_pkg.sv tests/common/tb_verdict_pkg.sv tests/unit/loader/tb_opah_coef_loader.sv
 LOADER_CHECKERS := $(addprefix tests/checkers/,opah_coef_loader_checker.sv \
   opah_trigger_disc_checker.sv opah_input_stage_checker.sv opah_output_stage_checker.sv \
   opah_reset_sync_checker.sv opah_control_binds.sv)

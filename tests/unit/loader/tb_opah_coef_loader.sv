@@ -172,15 +172,10 @@ module tb_opah_coef_loader #(
   int clear_race_count = 0;
   int reset_count = 0;
 
-  // +checkers_only: bench mismatches are counted instead of fatal, so a planted fault shows whether
-  // the bound checkers alone catch it. Such a run never ends in PASS.
-  bit checkers_only = 0;
-  int ignored_mismatches = 0;
+  // Bench mismatches end the run; +checkers_only counts them instead (tb_verdict_pkg).
+  tb_verdict_pkg::bench_verdict verdict = new("tb_opah_coef_loader");
   function automatic void fail(string what);
-    if (!checkers_only) $fatal(1, "FAIL tb_opah_coef_loader: cycle %0d: %s", cycle_count, what);
-    if (ignored_mismatches == 0)
-      $display("bench mismatch ignored: cycle %0d: %s", cycle_count, what);
-    ignored_mismatches++;
+    verdict.fail(cycle_count, what);
   endfunction
 
   // Every output against the reference, in the current cycle.
@@ -509,7 +504,6 @@ module tb_opah_coef_loader #(
   endtask
 
   initial begin
-    checkers_only = $test$plusargs("checkers_only");
     model = new();
     model.reset();
     coef_load = 0;
@@ -534,12 +528,7 @@ module tb_opah_coef_loader #(
            refused_count,
            reset_count
            ));
-    if (checkers_only)
-      $fatal(
-          1,
-          "FAIL tb_opah_coef_loader: no assertion fired (checkers only), %0d bench mismatches",
-          ignored_mismatches
-      );
+    verdict.require_full_run();
     $display("%s", {
              $sformatf("PASS tb_opah_coef_loader: COEF_W %0d COEF_FRAC %0d SECTIONS %0d seed %0d: ",
                        COEF_W, COEF_FRAC, SECTIONS, SEED),

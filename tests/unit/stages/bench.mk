@@ -1,7 +1,7 @@
 # Stages unit bench: input stage, output stage, sticky flags and reset synchronizer with the control
 # checkers bound, at DATA_W 16 / GUARD_W 12 and at DATA_W 8 / GUARD_W 4, each on a fixed seed.
 STAGES_BUILD := $(BUILD)/stages
-STAGES_TB := tests/common/tb_xorshift_pkg.sv tests/unit/stages/tb_opah_stages.sv
+STAGES_TB := tests/common/tb_xorshift_pkg.sv tests/common/tb_verdict_pkg.sv tests/unit/stages/tb_opah_stages.sv
 STAGES_CHECKERS := $(addprefix tests/checkers/,opah_coef_loader_checker.sv \
   opah_trigger_disc_checker.sv opah_input_stage_checker.sv opah_output_stage_checker.sv \
   opah_reset_sync_checker.sv opah_control_binds.sv)

@@ -125,15 +125,10 @@ module tb_opah_stages #(
   tb_xorshift_pkg::xorshift32 rng = new(32'h1357_9bdf ^ SEED);
 
   longint cycle_count = 0;
-  // +checkers_only: bench mismatches are counted instead of fatal, so a planted fault shows whether
-  // the bound checkers alone catch it. Such a run never ends in PASS.
-  bit checkers_only = 0;
-  int ignored_mismatches = 0;
+  // Bench mismatches end the run; +checkers_only counts them instead (tb_verdict_pkg).
+  tb_verdict_pkg::bench_verdict verdict = new("tb_opah_stages");
   function automatic void fail(string what);
-    if (!checkers_only) $fatal(1, "FAIL tb_opah_stages: cycle %0d: %s", cycle_count, what);
-    if (ignored_mismatches == 0)
-      $display("bench mismatch ignored: cycle %0d: %s", cycle_count, what);
-    ignored_mismatches++;
+    verdict.fail(cycle_count, what);
   endfunction
 
   // Half-up rounding to the output LSB, from the definition: the nearest integer, halves upward.
@@ -642,9 +637,8 @@ module tb_opah_stages #(
   end
 
   initial begin
-    checkers_only = $test$plusargs("checkers_only");
-    in_model = new();
-    out_model = new();
+    in_model   = new();
+    out_model  = new();
     flag_model = new();
     in_model.reset();
     out_model.reset();
@@ -678,12 +672,7 @@ module tb_opah_stages #(
            sync_release_count,
            sync_short_release_count
            ));
-    if (checkers_only)
-      $fatal(
-          1,
-          "FAIL tb_opah_stages: no assertion fired (checkers only), %0d bench mismatches",
-          ignored_mismatches
-      );
+    verdict.require_full_run();
     $display("%s", {
              $sformatf("PASS tb_opah_stages: DATA_W %0d GUARD_W %0d seed %0d: %0d cycles, ",
                        DATA_W, GUARD_W, SEED, cycle_count),
