@@ -1,5 +1,5 @@
-# opah-shaper build: lint, test and elab run in CI; formal runs beside them once its harnesses land.
-# Every target fails when a tool it needs is missing. Benches live in tests/*/bench.mk.
+# opah-shaper project build: every block in BLOCKS gets lint, test, elab, formal, coverage and
+# mutants; synth and pnr run per block outside CI. Every target fails when a tool it needs is missing.
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
 .DEFAULT_GOAL := all
@@ -13,14 +13,28 @@ YOSYS ?= yosys
 VERIBLE_FORMAT ?= verible-verilog-format
 export TMPDIR ?= /tmp
 
-RTL_F := rtl/opah_shaper.f
+# The blocks. Block <b> has its top opah_<b> in rtl/, its file list rtl/opah_<b>.f (package
+# first), its Verilator waiver file rtl/opah_<b>.vlt, its specification doc/<b>.rst, its tests in
+# tests/<b>/ (block.mk), its proofs in formal/<b>/ (proofs.mk) and its flow settings in flow/<b>/.
+BLOCKS := shaper
+
+# A reduced parameter set per block, run by lint, elab and the benches, so the parameters are real.
+shaper_REDUCED := DATA_W=8 COEF_W=12 COEF_FRAC=10 GUARD_W=4 SECTIONS=2
+
 # The RTL folder compiled; a copy of rtl/ with a planted fault can be put in its place.
 RTL_DIR ?= rtl
-RTL_SRC = $(addprefix $(RTL_DIR)/,$(shell cat $(RTL_F)))
-RTL_VLT := rtl/opah_shaper.vlt
+block_top = opah_$(1)
+block_f = rtl/opah_$(1).f
+block_vlt = rtl/opah_$(1).vlt
+block_src = $(addprefix $(RTL_DIR)/,$(shell cat rtl/opah_$(1).f))
+
+# The shaper's names, used by its bench makefiles.
+RTL_F := $(call block_f,shaper)
+RTL_SRC = $(call block_src,shaper)
+RTL_VLT := $(call block_vlt,shaper)
+REDUCED_GENERICS := $(shaper_REDUCED)
+
 SV_FILES = $(shell find rtl tests formal -name '*.sv' -o -name '*.svh' | sort)
-# A reduced parameter set, run by lint, elab and the benches, so the parameters are shown to be real.
-REDUCED_GENERICS := DATA_W=8 COEF_W=12 COEF_FRAC=10 GUARD_W=4 SECTIONS=2
 
 # Bench build and run flags shared by every Verilator bench: assertions on, random initial state.
 BENCH_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
@@ -29,24 +43,32 @@ BENCH_RUNFLAGS := +verilator+rand+reset+2 $(BENCH_EXTRA_RUNFLAGS)
 
 require = command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
 
-TESTS := model arith biquad loader disc stages top
+# Each block's tests/<b>/block.mk sets <b>_TESTS (bench names; `test-<name>` runs one) and
+# includes the benches' makefiles.
+include $(foreach block,$(BLOCKS),tests/$(block)/block.mk)
+TESTS := $(foreach block,$(BLOCKS),$($(block)_TESTS))
 
-.PHONY: all lint lint-verilator lint-slang lint-format format test elab clean $(addprefix test-,$(TESTS))
+.PHONY: all lint lint-verilator lint-slang lint-format format test elab clean \
+  $(addprefix test-,$(TESTS)) $(addprefix test-block-,$(BLOCKS)) \
+  $(addprefix lint-block-,$(BLOCKS)) $(addprefix elab-block-,$(BLOCKS))
 
 all: lint test elab
 
 lint: lint-verilator lint-slang lint-format
 
-lint-verilator:
+# Verilator and slang on one block at its default and its reduced parameters.
+$(addprefix lint-block-,$(BLOCKS)): lint-block-%:
 	@$(call require,$(VERILATOR))
-	$(VERILATOR) --lint-only -Wall $(RTL_VLT) $(RTL_SRC) --top-module opah_shaper
-	$(VERILATOR) --lint-only -Wall $(RTL_VLT) $(RTL_SRC) --top-module opah_shaper \
-	  $(addprefix -G,$(REDUCED_GENERICS))
-
-lint-slang:
 	@$(call require,$(SLANG))
-	$(SLANG) --top opah_shaper -Wextra -Werror $(RTL_SRC)
-	$(SLANG) --top opah_shaper -Wextra -Werror $(addprefix -G,$(REDUCED_GENERICS)) $(RTL_SRC)
+	$(VERILATOR) --lint-only -Wall $(call block_vlt,$*) $(call block_src,$*) \
+	  --top-module $(call block_top,$*)
+	$(VERILATOR) --lint-only -Wall $(call block_vlt,$*) $(call block_src,$*) \
+	  --top-module $(call block_top,$*) $(addprefix -G,$($*_REDUCED))
+	$(SLANG) --top $(call block_top,$*) -Wextra -Werror $(call block_src,$*)
+	$(SLANG) --top $(call block_top,$*) -Wextra -Werror $(addprefix -G,$($*_REDUCED)) \
+	  $(call block_src,$*)
+
+lint-verilator lint-slang: $(addprefix lint-block-,$(BLOCKS))
 
 lint-format:
 	@$(call require,$(VERIBLE_FORMAT))
@@ -58,46 +80,48 @@ lint-format:
 format:
 	$(VERIBLE_FORMAT) --flagfile=.verible-format.flags --inplace $(SV_FILES)
 
-# Each bench target exits non-zero on any mismatch; this loop runs them all and counts.
+# Runs the benches named in $(1) one after another, counts them and fails if any failed.
+define run_benches
+pass=0; fail=0; failed=""; \
+for name in $(1); do \
+  if $(MAKE) --no-print-directory test-$$name; then pass=$$((pass + 1)); \
+  else fail=$$((fail + 1)); failed="$$failed test-$$name"; fi; \
+done; \
+[ -z "$$failed" ] || echo "failed:$$failed"; \
+echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+endef
+
 test:
-	@pass=0; fail=0; failed=""; \
-	for name in $(TESTS); do \
-	  if $(MAKE) --no-print-directory test-$$name; then pass=$$((pass + 1)); \
-	  else fail=$$((fail + 1)); failed="$$failed test-$$name"; fi; \
-	done; \
-	[ -z "$$failed" ] || echo "failed:$$failed"; \
-	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+	@$(call run_benches,$(TESTS))
 
-include tests/model/bench.mk
-include tests/unit/arith/bench.mk
-include tests/unit/biquad/bench.mk
-include tests/unit/loader/bench.mk
-include tests/unit/disc/bench.mk
-include tests/unit/stages/bench.mk
-include tests/top/bench.mk
-include tests/coverage.mk
+$(addprefix test-block-,$(BLOCKS)): test-block-%:
+	@$(call run_benches,$($*_TESTS))
 
-# Yosys reads the whole design at the default and the reduced parameters and fails on any latch,
+# Yosys reads a whole block at its default and reduced parameters and fails on any latch,
 # combinational loop, undriven or multiply driven net, or register initial value.
-ELAB_CHECKS := hierarchy -check -top opah_shaper; proc; flatten; opt_clean; check -assert; \
+elab_checks = hierarchy -check -top $(1); proc; flatten; opt_clean; check -assert; \
   select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
   select -assert-none a:init
 
-elab:
+$(addprefix elab-block-,$(BLOCKS)): elab-block-%:
 	@$(call require,$(YOSYS))
 	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/default.log \
-	  -p "read_slang --top opah_shaper $(RTL_SRC); $(ELAB_CHECKS)"
-	$(YOSYS) -q -l $(BUILD)/elab/reduced.log \
-	  -p "read_slang --top opah_shaper $(addprefix -G ,$(REDUCED_GENERICS)) $(RTL_SRC); $(ELAB_CHECKS)"
-	@echo "elab: default and reduced parameter sets clean"
+	$(YOSYS) -q -l $(BUILD)/elab/$*_default.log \
+	  -p "read_slang --top $(call block_top,$*) $(call block_src,$*); $(call elab_checks,$(call block_top,$*))"
+	$(YOSYS) -q -l $(BUILD)/elab/$*_reduced.log \
+	  -p "read_slang --top $(call block_top,$*) $(addprefix -G ,$($*_REDUCED)) $(call block_src,$*); $(call elab_checks,$(call block_top,$*))"
+	@echo "elab $*: default and reduced parameter sets clean"
+
+elab: $(addprefix elab-block-,$(BLOCKS))
 
 clean:
 	rm -rf $(BUILD)
 
+include tests/coverage.mk
+
 # Proofs and mutants; and, outside the per-landing CI, synthesis, layout and gate-level runs.
 .PHONY: formal mutants synth pnr gatelevel
 include formal/formal.mk
-include tests/mutants/mutants.mk
+include tests/shaper/mutants/mutants.mk
 include flow/flow.mk
 include flow/gatelevel.mk

@@ -1,7 +1,7 @@
 # Synthesis and layout with OpenROAD-flow-scripts, run in $(BUILD)/flow outside the tracked files.
 # synth: Yosys netlist and its timing before placement; pnr: the whole flow and the release checks.
 FLOW_WORK = $(abspath $(BUILD))/flow
-FLOW_CONFIG = $(abspath flow/config.mk)
+FLOW_CONFIG = $(abspath flow/shaper/config.mk)
 FLOW_REPORT_SCRIPT = $(abspath flow/report.tcl)
 FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_WORK)

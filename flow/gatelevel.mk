@@ -1,18 +1,18 @@
 # gatelevel: the netlist of `make synth` on the kit's functional cell models, at the default
 # parameters (the netlist's). Icarus starts it from unknown state, checks reset and the release
-# (tests/gate) and plays one case's vectors; Verilator runs it through the top-level bench on every
+# (tests/shaper/gate) and plays one case's vectors; Verilator runs it through the top-level bench on every
 # case, without the checkers, which bind to RTL internals a flat netlist no longer has.
 # Included after tests/*/bench.mk and flow/flow.mk, whose variables its rules use.
 IVERILOG ?= iverilog
 VVP ?= vvp
 GATE_BUILD ?= $(BUILD)/gate
-GATE_DIR := tests/gate
+GATE_DIR := tests/shaper/gate
 # The Yosys netlist as the flow (flow/flow.mk) leaves it; another one can be named instead.
 GATE_NETLIST ?= $(FLOW_WORK)/results/sky130hd/opah_shaper/base/1_2_yosys.v
 GATE_CELL_DIR = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/verilog
 GATE_CELLS = $(GATE_CELL_DIR)/primitives.v $(GATE_CELL_DIR)/sky130_fd_sc_hd.v
 # Sources a netlist is older than at its peril: the RTL, its file list and the flow settings.
-GATE_NETLIST_INPUTS = $(RTL_SRC) $(RTL_F) flow/config.mk
+GATE_NETLIST_INPUTS = $(RTL_SRC) $(RTL_F) flow/shaper/config.mk
 # Icarus: swap_toggle's first accepted commit is at cycle 452, so 700 cycles carry a programmed set
 # through the cascade; GATE_CYCLES=0 plays the whole case (about 4 minutes).
 GATE_CASE ?= swap_toggle
@@ -23,7 +23,7 @@ GATE_TIMEOUT := 600
 GATE_COPY := $(GATE_BUILD)/opah_shaper_gates.v
 GATE_TOP_BIN := $(GATE_BUILD)/top/Vtb_opah_shaper
 GATE_CELL_DEFINES := -DFUNCTIONAL
-# Verilator takes the netlist's two flop cells from behavioral stand-ins (tests/gate) in place of
+# Verilator takes the netlist's two flop cells from behavioral stand-ins (tests/shaper/gate) in place of
 # the kit's table-based ones, which race there; a netlist with any other sequential cell is refused.
 # The stand-ins come first and MODDUP is off so that the kit's later definitions are the ones dropped.
 GATE_VLT_FLOP_CELLS := sky130_fd_sc_hd__dfrtp_1 sky130_fd_sc_hd__dfstp_1
@@ -51,7 +51,7 @@ gatelevel-netlist:
 	@for cells in $(GATE_CELLS); do [ -f "$$cells" ] \
 	  || { echo "error: no cell models $$cells: PDK_ROOT must hold sky130A" >&2; exit 1; }; done
 
-# The copy for Verilator has its module renamed for the stand-in top (tests/gate); it is rewritten
+# The copy for Verilator has its module renamed for the stand-in top (tests/shaper/gate); it is rewritten
 # only when the netlist changed, so the Verilator build is not redone for nothing.
 $(GATE_COPY): gatelevel-netlist
 	@mkdir -p $(@D)

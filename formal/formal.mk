@@ -7,15 +7,11 @@ FORMAL_JOBS ?= $(JOBS)
 # a hard stop beyond the sby timeout of each proof, so a hung tool still ends as a failure
 FORMAL_KILL_AFTER ?= 1200
 
-FORMAL_PROOFS := latency.sections3 latency.sections1 \
-  swap_biquad.section0 swap_biquad.later swap_shaper.sections3 swap_shaper.sections1 \
-  saturation.clamp_section0 saturation.clamp_later saturation.range_section0 saturation.range_later \
-  trigger_disc trigger_shaper \
-  arith.contract_4x4 arith.contract_4x6 arith.contract_5x6 arith.contract_6x6 arith.contract_7x7 \
-  arith.mac_4x4
-# Proofs that take several minutes each, outside `make formal`: run them with `make formal-slow`.
-FORMAL_SLOW_PROOFS := saturation.range_default_section0 saturation.range_default_later \
-  saturation.exact_section0 saturation.exact_later arith.contract_8x8
+# Each block's formal/<b>/proofs.mk lists its proofs as <sby file>.<task>; here they are named
+# <b>/<sby file>.<task>, and the sby file is formal/<b>/<sby file>.sby.
+include $(foreach block,$(BLOCKS),formal/$(block)/proofs.mk)
+FORMAL_PROOFS := $(foreach block,$(BLOCKS),$(addprefix $(block)/,$($(block)_FORMAL_PROOFS)))
+FORMAL_SLOW_PROOFS := $(foreach block,$(BLOCKS),$(addprefix $(block)/,$($(block)_FORMAL_SLOW_PROOFS)))
 
 FORMAL_TOOLS := $(SBY) $(YOSYS) yosys-smtbmc yices-smt2 bitwuzla
 
@@ -27,7 +23,7 @@ formal-check-tools:
 
 # Each run target records one line, "<status> <seconds>", and never fails itself; the summary decides.
 $(addprefix formal-run-,$(FORMAL_PROOFS) $(FORMAL_SLOW_PROOFS)): formal-run-%:
-	@mkdir -p $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)/$(dir $*)
 	@proof=$*; file=$${proof%%.*}; task=""; \
 	if [ "$$file" != "$$proof" ]; then task=$${proof#*.}; fi; \
 	rm -f $(FORMAL_DIR)/$$proof.result; start=$$(date +%s); \

@@ -8,7 +8,7 @@ COV_DAT_DIR := $(COV_BUILD)/dat
 COV_MERGED := $(COV_BUILD)/merged.dat
 COV_INFO := $(COV_BUILD)/merged.info
 COV_REPORT := $(COV_BUILD)/report.txt
-COV_EXCLUSIONS := tests/coverage_exclusions.txt
+COV_EXCLUSIONS := tests/shaper/coverage_exclusions.txt
 VERILATOR_COVERAGE ?= verilator_coverage
 # The specification's figure, in percent, for lines and for branches alike.
 COV_TARGET := 90
@@ -24,7 +24,7 @@ bench_cov_file = $(if $(COVERAGE_DAT_DIR),+verilator+coverage+file+$(COVERAGE_DA
 
 # The test plan's cover points that no bound checker has: bound into every bench that compiles the
 # whole RTL. The arithmetic and biquad benches compile only their units and run without them.
-COV_PLAN_SRC := $(addprefix tests/checkers/,opah_loader_cover.sv opah_disc_cover.sv \
+COV_PLAN_SRC := $(addprefix tests/shaper/checkers/,opah_loader_cover.sv opah_disc_cover.sv \
   opah_sticky_cover.sv opah_plan_cover_binds.sv)
 COV_UNIT_BENCHES := test-arith test-biquad
 COV_RTL_BENCHES := test-loader test-disc test-stages test-top
@@ -37,7 +37,7 @@ COV_RUNS = arith $(addprefix biquad_,$(BIQUAD_FORMS)) \
   $(call cov_config_runs,stages,$(STAGES_CONFIGS)) $(addprefix top_,$(TOP_CASES)) \
   $(addprefix top-reduced_,$(TOP_REDUCED_CASES))
 
-# The test plan's cover points (doc/spec.rst, Verification plan): name, scope, cover property.
+# The test plan's cover points (doc/shaper.rst, Verification plan): name, scope, cover property.
 # Scope "each": the property must be hit in every instance that any bench binds it to (every
 # section of every cascade and every unit bench); "any": in at least one instance.
 COV_PLAN_POINTS := \

@@ -1,0 +1,30 @@
+# Reference model: its own checks (test-model) and the top-level vectors the top bench plays.
+MODEL_DIR := tests/shaper/model
+MODEL_SRC := $(wildcard $(MODEL_DIR)/*.py) $(wildcard tests/shaper/cases/*.py)
+MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
+
+# Cases written at the default parameters, and those also written at the reduced set.
+VECTOR_CASES := tone impulse_near_circle step_saturation swap_toggle random bad_frames throughput
+VECTOR_REF_CASES := tone impulse_near_circle throughput
+VECTOR_CASES_REDUCED := step_saturation swap_toggle random bad_frames
+VECTORS_DIR := $(BUILD)/vectors
+VECTORS_REDUCED_DIR := $(BUILD)/vectors_reduced
+
+.PHONY: test-model vectors
+
+test-model:
+	@mkdir -p $(BUILD)/model
+	$(MODEL_PYTHON) $(MODEL_DIR)/check_model.py | tee $(BUILD)/model/check_model.log
+
+vectors: $(VECTORS_DIR)/stamp $(VECTORS_REDUCED_DIR)/stamp
+
+$(VECTORS_DIR)/stamp: $(MODEL_SRC)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(MODEL_PYTHON) $(MODEL_DIR)/gen_vectors.py $(@D) --cases $(VECTOR_CASES)
+	@touch $@
+
+$(VECTORS_REDUCED_DIR)/stamp: $(MODEL_SRC)
+	@rm -rf $(@D) && mkdir -p $(@D)
+	$(MODEL_PYTHON) $(MODEL_DIR)/gen_vectors.py $(@D) --reduced \
+	  --cases $(VECTOR_CASES_REDUCED)
+	@touch $@

@@ -6,7 +6,7 @@ cascaded direct-form-I biquads, each closing its feedback sum in one cycle with 
 radix-4 Booth and carry-save datapath, and leaves with a one-clock threshold trigger 5 clocks
 later. Coefficients (Q2.24) arrive on a three-pin serial loader and swap in whole between samples.
 
-The contract is the specification, `doc/spec.rst`: ports, formats, pipeline, loader and swap,
+The contract is the specification, `doc/shaper.rst`: ports, formats, pipeline, loader and swap,
 discriminator, events, and the verification plan.
 
 | folder | contents |
@@ -39,7 +39,7 @@ make lint test elab formal coverage mutants
   each).
 - `make coverage`: line and branch coverage of `rtl/` over every bench and the test plan's cover
   points; fails below 90 %.
-- `make mutants`: 30 one-line faults from `tests/mutants/mutants.tsv`, each on a copy of `rtl/`.
+- `make mutants`: 30 one-line faults from `tests/shaper/mutants/mutants.tsv`, each on a copy of `rtl/`.
 
 Outside CI: `make synth`, `make pnr` (OpenROAD flow, needs `FLOW_HOME` and `PDK_ROOT`) and
 `make gatelevel` (the synthesized netlist in Icarus from unknown values and in Verilator).
@@ -50,7 +50,7 @@ Outside CI: `make synth`, `make pnr` (OpenROAD flow, needs `FLOW_HOME` and `PDK_
 |---|---|---|---|
 | throughput | one sample per clock | 3000 outputs in 3000 cycles, 1.000 samples/clock | `make test` (top bench, throughput case) |
 | latency adc_valid to out_valid and to trig_pulse | no more than 6 clocks | 5 clocks for every sample of every case (the specification's fixed 5) | `make test` (top bench) |
-| accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.515 LSB largest (tone case) | `make test` (top bench, `tests/top/accuracy.py`) |
+| accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.515 LSB largest (tone case) | `make test` (top bench, `tests/shaper/top/accuracy.py`) |
 | timing at 25 MHz, slow corner | no negative slack | +18.0 ns worst setup after synthesis; +10.1 ns after global route (layout not completed) | `make synth`; `make pnr` |
 | code coverage of the RTL | 90 % lines and branches | 100 % lines (158/158), 100 % branches (78/78), 16/16 cover points | `make coverage` |
 
@@ -75,9 +75,9 @@ Outside CI: `make synth`, `make pnr` (OpenROAD flow, needs `FLOW_HOME` and `PDK_
 - The top-level bench pulses the synchronized reset net once before the first clock edge: with
   random initial values a reset that is low from time zero has no falling edge in simulation, so
   edge-triggered flops would keep random values until the first edge.
-- The reference model and its second golden in `tests/model/check_model.py` come from the same
+- The reference model and its second golden in `tests/shaper/model/check_model.py` come from the same
   reading of the specification; the RTL benches are the independent check of that reading.
-- The worst-case error bound (`tests/model/reference.py`) sums the impulse response over 80 time
+- The worst-case error bound (`tests/shaper/model/reference.py`) sums the impulse response over 80 time
   constants and does not bound the tail beyond.
 - The discriminator masks `flush` itself although the output stage already does: the second mask
   is invisible at the top level (a mutant there would be equivalent).

@@ -1,6 +1,6 @@
 # Tests
 
-Everything here checks the RTL against doc/spec.rst. Expected values come from the reference model
+Everything here checks the RTL against doc/shaper.rst. Expected values come from the reference model
 in `model/` (Python integers, written from the specification) or from SciPy's float64 `sosfilt`;
 never from the design.
 

@@ -1,0 +1,139 @@
+# Synthesis and layout
+
+The block goes through the stock OpenROAD-flow-scripts (ORFS) flow on sky130hd. Nothing from the
+flow or the kit is copied here: `config.mk` names them through `$(FLOW_HOME)` and `$(PDK_ROOT)`,
+and the flow runs in `build/flow/`, outside the tracked files.
+
+| file | what it is |
+|---|---|
+| `config.mk` | ORFS design settings: sources from `rtl/opah_shaper.f`, slang front end, corners, floorplan |
+| `constraint.sdc` | the clock, the port delays and the one exception, each with its reason |
+| `flow.mk` | the `synth` and `pnr` targets of the top Makefile |
+| `report.tcl` | cell count, slack at both corners, the closing path of every section, routing and DRC checks |
+| `gatelevel.mk` | the `gatelevel` target: the synthesized netlist in Icarus and Verilator (benches in `tests/shaper/gate`) |
+
+## Running
+
+Needs `FLOW_HOME` (the ORFS `flow` folder, with its Yosys and OpenROAD) and `PDK_ROOT` (holding
+`sky130A`) in the environment.
+
+```
+make synth    # Yosys netlist, then its timing before placement
+make pnr      # the whole flow to the routed, filled block, then the release checks
+```
+
+Each target ends by printing `build/flow/<stage>_report.txt`, whose last line is the verdict, and
+fails unless it is `verdict: pass`. `synth` fails on negative setup or hold slack at either corner
+or on a constraint problem (unclocked flop, unconstrained endpoint, combinational loop). `pnr`
+also fails on an unrouted net, on any detailed-route DRC violation or on a missing extraction.
+A report that could not be written fails the target too. The flow's own logs and reports are in
+`build/flow/logs/` and `build/flow/reports/`.
+
+A layout takes long and the flow re-reads the sources at synthesis only; to keep editing while it
+runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr`).
+
+## Settings and why
+
+- Corners: setup and hold at `slow` (ss, 100 C, 1.60 V) and `fast` (ff, -40 C, 1.95 V), from the
+  kit's Liberty files. Yosys maps against the platform's typical library; timing repair and every
+  figure below use the two corners.
+- `SYNTH_ARGS = -noabc`: without it the generic ABC pass turns the adders into ripple chains before
+  the flow's adder mapping (Kogge-Stone carry look-ahead) sees them.
+- Hierarchical synthesis with a keep size of 60,000 NAND2 equivalents, which no unit reaches, so
+  the netlist is flat. At a keep size of 10,000 the sections' carry-save trees stayed modules of
+  their own, could not absorb the constant bits of their rows (7,329 tie cells after floorplan)
+  and the block came to 49,188 cells and 481,284 um^2, against 44,776 cells and 368,167 um^2 flat
+  (`make synth`, both on the same sources but for the coefficient loader).
+- `HOLD_SLACK_MARGIN = 0.15`: hold is over-fixed by 0.15 ns so the fast corner stays positive
+  after routing, where extracted wires differ from the repair's estimates.
+- Extraction uses the kit's nominal OpenRCX rules; the platform's own rules file is another
+  library's.
+- Floorplan: 950 x 950 um die, core 10 um inside: 43 % utilization after the floorplan's buffering.
+- Constraints: 40 ns clock; a fifth of the period as input and as output delay on every port
+  (the neighbouring block's clock-to-Q and chip-level wire); 0.4 ns setup uncertainty for the
+  source's jitter; `rst_n` is a false path because it reaches only the two-flop reset synchronizer's
+  asynchronous clears (assertion is untimed, release is resynchronized there); the synchronizer's
+  output, which clears every other flop, is timed as recovery and removal from its flop.
+
+## Figures
+
+Targets: the requirements' 25 MHz clock (40 ns) with no negative setup or hold slack at either
+corner, every net routed and no router DRC violation.
+
+After synthesis (`make synth`; ideal clock, no wire parasitics, flop D and enable pins and the
+outputs only, since the reset net is still unbuffered before placement):
+
+| figure | value |
+|---|---|
+| cells | 44,776 |
+| cell area | 368,167 um^2 |
+| worst setup path, slow corner | arrival 21.29 ns, slack +18.01 ns, 30 cell levels: swap marker in slot s1 (`u_input_stage.loader_section_swap_s1`) through section 0's pre-term operand select, Booth row, nine full adders of the carry-save tree and the adder into its P register (`state_pre_term_q[44]`) |
+| closing path, section 0, slow corner | arrival 18.03 ns, slack +21.27 ns, 30 cell levels: active a1 bit (`active_coef_q[34]`) to `state_y1_q[20]` |
+| closing path, section 1, slow corner | arrival 18.37 ns, slack +20.93 ns, 30 cell levels: active b0 bit (`active_coef_q[109]`) to `state_y1_q[14]` |
+| closing path, section 2, slow corner | arrival 19.00 ns, slack +20.30 ns, 30 cell levels: active b0 bit (`active_coef_q[109]`) to `state_y1_q[0]` |
+| worst setup, fast corner | slack +30.52 ns (`coef_load` to the coefficient-error flag) |
+| worst hold, both corners | slack +0.678 ns slow, +0.204 ns fast (reset synchronizer, before clock-tree and hold repair) |
+
+The recovery check of the unbuffered reset net (one flop driving about 1,400 clears, -26 ns at the
+slow corner) is not part of these figures; it is timed after the clock tree and the reset
+buffering, in `make pnr`.
+
+After layout (`make pnr`): not run to completion. One run on 2026-12-18, with these settings and
+the RTL above, went through floorplan, placement, clock tree and global route in about an hour on
+8 cores and was stopped in detailed routing. The flow's own stage reports gave:
+
+| stage | figure |
+|---|---|
+| clock tree (`4_cts_final.rpt`) | worst setup slack +11.42 ns (slow), worst hold slack +0.20 ns (fast) |
+| global route (`5_global_route.rpt`) | worst setup slack +10.11 ns, slow corner, arrival 30.90 ns: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[52]`; worst hold slack +0.22 ns, fast corner; no negative slack, including the reset recovery checks; three global-route cells with an overflow of one track, all in pre-term carry-save trees |
+| detailed route | 67,892 violations after the first iteration, 56,153 after the second, when the run was stopped |
+
+So the release checks (every net routed, no router DRC violation, no negative slack after
+routing) have not been shown. The slow fall of the router's violation count points at routing
+congestion in the carry-save trees; a lower `PLACE_DENSITY` or a larger core is the first thing
+to try. `flow/report.tcl`'s final-stage branch (routed nets, DRC count, extracted timing) has not
+run yet.
+
+## Gate-level
+
+```
+make gatelevel    # after make synth; GATE_NETLIST=<file> names another netlist
+```
+
+`flow/gatelevel.mk` simulates the synthesized netlist (`build/flow/results/sky130hd/opah_shaper/base/1_2_yosys.v`)
+on the kit's functional cell models from `$(PDK_ROOT)` (`-DFUNCTIONAL`), at the default parameters,
+the only ones synthesized. It fails when the netlist is missing, older than the RTL, its file list
+or `config.mk`, or when the cell models are not found.
+
+- Icarus, `tests/shaper/gate/tb_gate_reset.sv`, unit clock-to-Q delay in the flops: every input and
+  `rst_n` unknown for 4 cycles, and every control output required unknown then, so the start is
+  really from X; `rst_n` asserted mid-cycle with the inputs still unknown, and every output 0 in
+  that cycle and the next; then the first 700 cycles of the `swap_toggle` vectors (their own reset
+  and release, a frame shifted in, the swap committed at cycle 452 and filtered output after it),
+  every output compared every cycle, and `out_valid`, `trig_pulse`, `coef_busy`, `coef_error`,
+  `coef_sdo`, `sat_sticky`, `out_ovr`, `out_sat` and `out_data` required known in every cycle from
+  the reset on. `GATE_CYCLES=0` plays the whole case.
+- Verilator: the top-level bench (`tests/shaper/top`) on all seven cases, the netlist behind a stand-in
+  top with the RTL's parameters and ports (`tests/shaper/gate/opah_shaper_gates_wrap.sv`). It is built
+  without the checkers, which bind to RTL internals a flat netlist does not have: this run has no
+  SVA and no cover counts. Its two flop cells, `dfrtp_1` and `dfstp_1`, are behavioral stand-ins
+  (`tests/shaper/gate`); the combinational cells are the kit's. With the kit's table-based flops,
+  Verilator 5.052 lets a flop take its neighbour's new value on the same edge (an 8-flop shift
+  chain moves two places in one clock; Icarus runs the same models right), and the netlist failed
+  on `coef_sdo` from the first bit shifted. The target refuses a netlist with any other
+  sequential cell.
+
+Results on the netlist of the synthesis recorded above (44,776 cells, the same RTL and settings):
+
+| run | result |
+|---|---|
+| Icarus, `swap_toggle`, 700 cycles | pass: outputs 0 in reset with unknown inputs; 696 cycles after the release, every control output known, every output the model's; 379 output samples |
+| Icarus, whole `swap_toggle` (`GATE_CYCLES=0`, 3 min 35 s) | pass: 2,476 cycles, 1,230 output samples, five commits |
+| Verilator, `tone`, `impulse_near_circle`, `step_saturation`, `swap_toggle`, `random`, `bad_frames`, `throughput` | pass: every cycle of every case compared, latency 5 to `out_valid` and `trig_pulse`, throughput 1.000 samples per clock |
+
+`make gatelevel` took 4 min 52 s on 8 cores with other jobs running, 4 minutes of it the Verilator
+build (unoptimized C++; at the bench's usual `-Os` on 6 jobs it took 18 minutes), and 1 minute when
+that build is up to date. Faults planted in copies of the netlist, in the build folder: `out_valid`
+or a `sat_sticky` flop without reset failed the reset check; `out_data[3]` taken from bit 4's input
+failed the comparison in Icarus (339 fields in 700 cycles) and in Verilator (`swap_toggle`,
+`random`).
