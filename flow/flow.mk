@@ -1,20 +1,26 @@
-# Synthesis and layout with OpenROAD-flow-scripts, run in $(BUILD)/flow outside the tracked files.
-# synth: Yosys netlist and its timing before placement; pnr: the whole flow and the release checks.
-FLOW_WORK = $(abspath $(BUILD))/flow
-FLOW_CONFIG = $(abspath flow/shaper/config.mk)
+# Synthesis and layout with OpenROAD-flow-scripts, per block, each in $(BUILD)/flow/<block>/
+# outside the tracked files. synth-<b>: Yosys netlist and its timing before placement; pnr-<b>:
+# the whole flow and the release checks. `make synth` synthesizes every block; layouts take hours
+# and run one block at a time (`make pnr-<b>`).
+flow_work = $(abspath $(BUILD))/flow/$(1)
 FLOW_REPORT_SCRIPT = $(abspath flow/report.tcl)
-FLOW_MAKE = $(MAKE) --no-print-directory -C $(FLOW_WORK) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(FLOW_CONFIG) WORK_HOME=$(FLOW_WORK)
-# One OpenROAD run of flow/report.tcl in the flow's own environment (corners, results folders);
-# the report's last line is its verdict, and a report that was not written is a failure.
-flow_report = rm -f $(FLOW_WORK)/$(1)_report.txt; \
-  OPAH_REPORT_STAGE=$(1) OPAH_REPORT_FILE=$(FLOW_WORK)/$(1)_report.txt \
-  $(FLOW_MAKE) run RUN_SCRIPT=$(FLOW_REPORT_SCRIPT) RUN_LOG_NAME_STEM=opah_$(1)_report \
-  >$(FLOW_WORK)/$(1)_report.log 2>&1 || { tail -20 $(FLOW_WORK)/$(1)_report.log; exit 1; }; \
-  cat $(FLOW_WORK)/$(1)_report.txt; \
-  tail -1 $(FLOW_WORK)/$(1)_report.txt | grep -qx 'verdict: pass'
+flow_make = $(MAKE) --no-print-directory -C $(call flow_work,$(1)) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath flow/$(1)/config.mk) WORK_HOME=$(call flow_work,$(1))
+# One OpenROAD run of flow/report.tcl in the flow's own environment (corners, results folders) for
+# block $(1) at stage $(2); a block's flow/<b>/report_paths.tcl, if present, adds the paths that
+# block reports on their own. The report's last line is its verdict; a report that was not
+# written is a failure.
+flow_report = work=$(call flow_work,$(1)); rm -f $$work/$(2)_report.txt; \
+  OPAH_REPORT_STAGE=$(2) OPAH_REPORT_FILE=$$work/$(2)_report.txt \
+  OPAH_REPORT_PATHS=$(wildcard $(abspath flow/$(1)/report_paths.tcl)) \
+  $(call flow_make,$(1)) run RUN_SCRIPT=$(FLOW_REPORT_SCRIPT) RUN_LOG_NAME_STEM=opah_$(2)_report \
+  >$$work/$(2)_report.log 2>&1 || { tail -20 $$work/$(2)_report.log; exit 1; }; \
+  cat $$work/$(2)_report.txt; \
+  tail -1 $$work/$(2)_report.txt | grep -qx 'verdict: pass'
 
-.PHONY: flow-check
+FLOW_BLOCKS = $(foreach block,$(BLOCKS),$(if $(wildcard flow/$(block)/config.mk),$(block)))
+
+.PHONY: flow-check $(addprefix synth-,$(BLOCKS)) $(addprefix pnr-,$(BLOCKS))
 flow-check:
 	@[ -n "$${FLOW_HOME:-}" ] && [ -f "$(FLOW_HOME)/Makefile" ] \
 	  || { echo "error: FLOW_HOME does not name an OpenROAD-flow-scripts flow folder" >&2; exit 1; }
@@ -22,12 +28,24 @@ flow-check:
 	  || { echo "error: PDK_ROOT does not hold sky130A" >&2; exit 1; }
 	@$(call require,$(YOSYS))
 	@$(call require,openroad)
-	@mkdir -p $(FLOW_WORK)
 
-synth: flow-check
-	$(FLOW_MAKE) synth
-	@$(call flow_report,synth)
+$(addprefix synth-,$(BLOCKS)): synth-%: flow-check
+	@[ -f flow/$*/config.mk ] || { echo "error: flow/$*/config.mk missing" >&2; exit 1; }
+	@mkdir -p $(call flow_work,$*)
+	$(call flow_make,$*) synth
+	@$(call flow_report,$*,synth)
 
-pnr: flow-check
-	$(FLOW_MAKE) finish
-	@$(call flow_report,final)
+$(addprefix pnr-,$(BLOCKS)): pnr-%: flow-check
+	@[ -f flow/$*/config.mk ] || { echo "error: flow/$*/config.mk missing" >&2; exit 1; }
+	@mkdir -p $(call flow_work,$*)
+	$(call flow_make,$*) finish
+	@$(call flow_report,$*,final)
+
+# Every block's synthesis, one after another; a block without flow settings fails.
+synth:
+	@fail=0; for block in $(BLOCKS); do \
+	  $(MAKE) --no-print-directory synth-$$block || fail=1; done; [ $$fail -eq 0 ]
+
+pnr:
+	@echo "make pnr-<block>: a layout takes hours and runs one block at a time ($(BLOCKS))" >&2; \
+	  exit 1

@@ -8,7 +8,7 @@ VVP ?= vvp
 GATE_BUILD ?= $(BUILD)/gate
 GATE_DIR := tests/shaper/gate
 # The Yosys netlist as the flow (flow/flow.mk) leaves it; another one can be named instead.
-GATE_NETLIST ?= $(FLOW_WORK)/results/sky130hd/opah_shaper/base/1_2_yosys.v
+GATE_NETLIST ?= $(call flow_work,shaper)/results/sky130hd/opah_shaper/base/1_2_yosys.v
 GATE_CELL_DIR = $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/verilog
 GATE_CELLS = $(GATE_CELL_DIR)/primitives.v $(GATE_CELL_DIR)/sky130_fd_sc_hd.v
 # Sources a netlist is older than at its peril: the RTL, its file list and the flow settings.
@@ -41,7 +41,7 @@ gatelevel: gatelevel-icarus gatelevel-verilator
 
 # Fails unless the netlist is there, newer than every source it comes from, and names the top.
 gatelevel-netlist:
-	@[ -f "$(GATE_NETLIST)" ] || { echo "error: no synthesized netlist $(GATE_NETLIST): run make synth" >&2; exit 1; }
+	@[ -f "$(GATE_NETLIST)" ] || { echo "error: no synthesized netlist $(GATE_NETLIST): run make synth-shaper" >&2; exit 1; }
 	@for source in $(GATE_NETLIST_INPUTS); do \
 	  [ "$(GATE_NETLIST)" -nt $$source ] \
 	    || { echo "error: $(GATE_NETLIST) is older than $$source: run make synth again" >&2; exit 1; }; \

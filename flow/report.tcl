@@ -1,4 +1,4 @@
-# Timing and layout figures of opah_shaper, run by OpenROAD inside the flow's environment.
+# Timing and layout figures of a block, run by OpenROAD inside the flow's environment.
 # OPAH_REPORT_STAGE synth: the netlist before placement; final: the routed block and its checks.
 source $::env(SCRIPTS_DIR)/load.tcl
 
@@ -151,23 +151,10 @@ foreach corner {slow fast} {
   }
 }
 
-# The closing sum of each section ends in its y1 feedback register: the block's one
-# single-cycle loop, reported on its own whatever the overall worst path is.
-set closing_ends [dict create]
-foreach pin [flop_inputs] {
-  set name [get_full_name $pin]
-  if {[regexp {g_section\[([0-9]+)\]\.u_biquad.*state_y1_q} $name -> section]} {
-    dict lappend closing_ends $section $pin
-  }
-}
-if {[dict size $closing_ends] == 0} {
-  fail "no section y1 register found for the closing-path report"
-}
-foreach section [lsort -integer [dict keys $closing_ends]] {
-  set closing_end [worst_path max slow [dict get $closing_ends $section]]
-  if {$closing_end ne {}} {
-    describe "closing path of section $section, setup, slow corner" $closing_end
-  }
+# Paths a block reports on their own, whatever the overall worst path is (flow/<b>/report_paths.tcl,
+# sourced here with the procedures above).
+if {[info exists ::env(OPAH_REPORT_PATHS)] && $::env(OPAH_REPORT_PATHS) ne ""} {
+  source $::env(OPAH_REPORT_PATHS)
 }
 
 note ""

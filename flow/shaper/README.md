@@ -1,36 +1,11 @@
-# Synthesis and layout
+# Synthesis and layout of opah_shaper
 
-The block goes through the stock OpenROAD-flow-scripts (ORFS) flow on sky130hd. Nothing from the
-flow or the kit is copied here: `config.mk` names them through `$(FLOW_HOME)` and `$(PDK_ROOT)`,
-and the flow runs in `build/flow/`, outside the tracked files.
-
-| file | what it is |
-|---|---|
-| `config.mk` | ORFS design settings: sources from `rtl/opah_shaper.f`, slang front end, corners, floorplan |
-| `constraint.sdc` | the clock, the port delays and the one exception, each with its reason |
-| `flow.mk` | the `synth` and `pnr` targets of the top Makefile |
-| `report.tcl` | cell count, slack at both corners, the closing path of every section, routing and DRC checks |
-| `gatelevel.mk` | the `gatelevel` target: the synthesized netlist in Icarus and Verilator (benches in `tests/shaper/gate`) |
-
-## Running
-
-Needs `FLOW_HOME` (the ORFS `flow` folder, with its Yosys and OpenROAD) and `PDK_ROOT` (holding
-`sky130A`) in the environment.
-
-```
-make synth    # Yosys netlist, then its timing before placement
-make pnr      # the whole flow to the routed, filled block, then the release checks
-```
-
-Each target ends by printing `build/flow/<stage>_report.txt`, whose last line is the verdict, and
-fails unless it is `verdict: pass`. `synth` fails on negative setup or hold slack at either corner
-or on a constraint problem (unclocked flop, unconstrained endpoint, combinational loop). `pnr`
-also fails on an unrouted net, on any detailed-route DRC violation or on a missing extraction.
-A report that could not be written fails the target too. The flow's own logs and reports are in
-`build/flow/logs/` and `build/flow/reports/`.
-
-A layout takes long and the flow re-reads the sources at synthesis only; to keep editing while it
-runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr`).
+The shaper's settings for the project's flow (`flow/README.md`): `config.mk` (sources from
+`rtl/opah_shaper.f`, slang front end, corners, floorplan), `constraint.sdc` (the clock, the port
+delays and the one exception, each with its reason) and `report_paths.tcl` (the closing path of
+every section, reported on its own). `make synth-shaper` and `make pnr-shaper` run them in
+`build/flow/shaper/`; `make gatelevel` simulates the shaper's synthesized netlist
+(`flow/gatelevel.mk`, benches in `tests/shaper/gate`).
 
 ## Settings and why
 
