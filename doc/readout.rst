@@ -94,7 +94,7 @@ TIME_W      48      48      time base and stamp width, 33 .. 64
 
 Because PRE_MAX + 1 + POST_MAX <= MAX_EVENT, a lone trigger's window is never cut by the
 MAX_EVENT limit; only retriggers can reach it. BUF_SAMPLES >= 2 x MAX_EVENT lets one full-size
-event be read while the next fills. The reduced set is the one lint, elab, the reduced benches
+event be read while the next fills (how close the next trigger may come is in Readout rate). The reduced set is the one lint, elab, the reduced benches
 and (where they state so) the proofs use.
 
 Derived constants (``opah_readout_pkg`` and the top):
@@ -120,7 +120,8 @@ ring is 32 x 16 = 512 bits: flops. ``opah_ram_1r1w`` uses flops at 4,096 bits or
 Ports
 =====
 
-All inputs but ``rst_n`` are synchronous to the rising edge of ``clk``; an integrator with an
+Cycle c is the clock period that rising edge c starts: what is registered at edge c is seen in
+cycle c. All inputs but ``rst_n`` are synchronous to the rising edge of ``clk``; an integrator with an
 asynchronous host synchronizes outside the block. All outputs are flop outputs.
 
 ============== === ========= =====================================================================
@@ -268,7 +269,7 @@ a sample that is E anyway closes normally, not truncated. At the close the descr
 into the FIFO (at that clock's edge) and events_stored + 1. With POST = 0 an accepted event
 opens and closes in the same clock. The event's length is L = E - S + 1.
 
-A retrigger within PRE samples after an event closed opens a new event whose pre part overlaps
+A trigger within PRE samples after an event closed opens a new event whose pre part overlaps
 the previous one: both are read out whole, the shared samples twice.
 
 Retrigger
@@ -467,7 +468,15 @@ With out_ready high one word a clock: **two samples a clock on the sample words*
 samples takes 3 + ceil(L/2) clocks, back to back with the next, so the long-run rate is
 L / (3 + ceil(L/2)) samples a clock: 1.99 at L = 1024, 1.0 at L = 6 or 7, 0.25 at L = 1. Events of
 6 samples or more drain at least as fast as one sample a clock fills; with shorter windows and a
-trigger on nearly every sample the FIFO fills and triggers are dropped, counted.
+trigger on nearly every sample the FIFO fills and triggers are dropped, counted. A sample word
+carries two samples but the last word of an odd-length event, which carries one: the two samples
+a clock hold on the full sample words.
+
+Out_ready high does not rule out drops: an event stays unread until its last word is taken, so
+while a full-size event A (MAX_EVENT samples) is still being read, a trigger more than
+BUF_SAMPLES - MAX_EVENT - POST - 1 samples after A closed finds too little free space (counted
+from A's start) and is dropped. At the defaults with POST = 767 that is 256 samples; A takes
+about 515 clocks to read.
 
 Flush
 =====
@@ -486,9 +495,9 @@ t+2    FIFO empty, no event open, history 0; the sample of cycle t+1 is the firs
 ====== ==========================================================================================
 
 The events already on the stream finish whole and stay protected until their last word is taken;
-the stream never carries part of an event, and the output queue is untouched. Discarded events
-are counted neither as stored nor as dropped: ``events_stored`` counted the FIFO's descriptors
-when they closed and keeps them (a counter never goes down); the open event was never counted.
+the stream never carries part of an event, and the output queue is untouched. The discarded
+open event is counted neither as stored nor as dropped; the discarded descriptors were counted by
+``events_stored`` when they closed and stay counted (a counter never goes down).
 Sticky flags and counters are kept. A flush held high flushes every clock.
 
 Reset
@@ -520,7 +529,8 @@ Status and counters
 registered into s1 with the sample of its cycle and clears at the same edge as that sample's
 events land: **status_clear on the pins in cycle t clears what inputs up to cycle t-1 caused;
 what the inputs of cycle t cause (a drop, a close, an orphan, a clamped capture) is kept** (a
-flag stays set, a counter reads 1).
+flag stays set, a counter reads 1). A flush in the same cycle does not change this:
+the clear acts as usual.
 
 ===================== ==================================== =====================================
 output                set / incremented at the edge ending  for pins of cycle t, visible from
@@ -601,10 +611,12 @@ Targets, measured and printed by ``make test`` (``make test-readout-top``), fail
 target                requirement                               measured by
 ===================== ========================================= ===============================
 input never refused   every valid sample accounted for: written ``test-readout-top``: written +
-                      (in an event or as history), lost to a    lost + flushed = valid, per
-                      full ring, or flushed                     case, against the model
+                      (in an event or as history), lost to a    lost + flushed + in reset = valid,
+                      full ring, flushed, or on the pins during per case, against the model
+                      reset and its release
 readout rate          >= 2 samples a clock on the sample words, ``test-readout-top``
-                      out_ready high
+                      out_ready high (full sample words: an
+                      odd-length event's last word has one)
 latency               trigger sample to header, buffer empty,   ``test-readout-top``, every
                       out_ready high: the design's POST + 4     isolated trigger
                       clocks, printed
