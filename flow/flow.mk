@@ -29,15 +29,20 @@ flow-check:
 	@$(call require,$(YOSYS))
 	@$(call require,openroad)
 
+# A block's flow/<b>/prepare_macros.sh, if present, writes what the flow needs of its macros into
+# the work folder before the flow reads its settings.
+flow_prepare = mkdir -p $(call flow_work,$(1)); \
+  if [ -f flow/$(1)/prepare_macros.sh ]; then bash flow/$(1)/prepare_macros.sh $(call flow_work,$(1)); fi
+
 $(addprefix synth-,$(BLOCKS)): synth-%: flow-check
 	@[ -f flow/$*/config.mk ] || { echo "error: flow/$*/config.mk missing" >&2; exit 1; }
-	@mkdir -p $(call flow_work,$*)
+	@$(call flow_prepare,$*)
 	$(call flow_make,$*) synth
 	@$(call flow_report,$*,synth)
 
 $(addprefix pnr-,$(BLOCKS)): pnr-%: flow-check
 	@[ -f flow/$*/config.mk ] || { echo "error: flow/$*/config.mk missing" >&2; exit 1; }
-	@mkdir -p $(call flow_work,$*)
+	@$(call flow_prepare,$*)
 	$(call flow_make,$*) finish
 	@$(call flow_report,$*,final)
 
