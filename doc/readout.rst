@@ -586,16 +586,23 @@ RAM wrapper
 ===========
 
 ``opah_ram_1r1w #(DEPTH, WIDTH)``: ports clk, rst_n, wr_en, wr_addr, wr_data, rd_en, rd_addr,
-rd_data. A write with wr_en in cycle c is in the array from cycle c+1. A read with rd_en in
-cycle c gives rd_data in cycle c+1, which holds until the cycle after the next read; before the
-first read after reset rd_data is undefined. The read address must never equal the write address
-in a clock with both enables (the checker asserts it): the macro gives undefined data then. The
-flop array (``opah_ram_flop_array``, DEPTH x WIDTH <= 4,096 bits) resets every flop;
-``opah_ram_sky130_tiles`` builds DEPTH / 256 tiles of ``sram_1rw1r_32_256_8_sky130`` (port 0
-writes with the whole mask, port 1 reads; WIDTH <= 32, upper bits unused), decodes the tile from
-the upper address bits and selects the read data with the tile number registered with the read.
-Simulation uses the project's own model of the macro (``tests/common``); the flow takes the kit's
-LEF, Liberty and GDS.
+rd_data; ADDR_W = max(1, clog2(DEPTH)). A write with wr_en in cycle c is in the array from cycle
+c+1. A read with rd_en in cycle c gives rd_data in cycle c+1, which holds until the cycle after
+the next read; rd_data is zero from reset until the first read. The read address must never
+equal the write address in a clock with both enables (the checker asserts it): the write still
+happens, the read data is undefined (the macro gives undefined data then). wr_en and rd_en are
+low while rst_n is low (the macro does not see the reset). DEPTH need not be a power of two: a
+write at or above DEPTH changes nothing, a read there gives zero. DEPTH < 1 or WIDTH < 1 stops
+elaboration.
+
+At DEPTH x WIDTH <= 4,096 bits the wrapper is ``opah_ram_flop_array``, which resets every flop.
+Above, ``opah_ram_sky130_tiles``: ceil(WIDTH / 32) columns x ceil(DEPTH / 256) rows of
+``sram_1rw1r_32_256_8_sky130``, port 0 of every tile writing with the whole mask, port 1 reading;
+the upper bits of a partial column are written as zero and never read. The tile row comes from
+the upper address bits; the row of a read is registered one-hot with it and selects the tiles'
+read data in the next clock, where a hold register keeps the word until the next read, as in the
+flop array (the macro promises its data in the clock after the read only). Simulation uses the
+project's own model of the macro (``tests/common``); the flow takes the kit's LEF, Liberty and GDS.
 
 Verification plan
 =================

@@ -148,7 +148,7 @@ module opah_ram_sky130_tiles #(
   always_comb begin
     ram_read_word = '0;
     for (int row = 0; row < ROWS; row++) begin
-      ram_read_word = ram_read_word | ({WIDTH{ram_read_row_select_q[row]}} & ram_row_read_data[row]);
+      ram_read_word |= {WIDTH{ram_read_row_select_q[row]}} & ram_row_read_data[row];
     end
   end
 
