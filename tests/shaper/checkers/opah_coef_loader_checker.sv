@@ -3,6 +3,7 @@
 // the shadow sets arrive as plain vectors (b0 in the top bits), so no type crosses the bind.
 module opah_coef_loader_checker #(
     parameter  int COEF_W     = opah_pkg::COEF_W_DEFAULT,
+    parameter  int COEF_FRAC  = opah_pkg::COEF_FRAC_DEFAULT,
     parameter  int SECTIONS   = opah_pkg::SECTIONS_DEFAULT,
     localparam int FRAME_BITS = opah_pkg::frame_bits(SECTIONS, COEF_W),
     localparam int SLICE_W    = opah_pkg::WORDS_PER_SECTION * COEF_W,
@@ -130,6 +131,129 @@ module opah_coef_loader_checker #(
   a_sdo_is_msb :
   assert property (@(posedge clk) disable iff (!rst_n) coef_sdo == shadow_chain_q[FRAME_BITS-1])
   else $error("coef_sdo is not the shadow chain MSB");
+
+  // Twins of the loader_commit proof (formal/shaper/loader_commit_harness.sv): the commit check,
+  // coef_error, coef_busy and the shadow chain against this checker's own history: loads and
+  // refusals are counted here from the pins, busy comes from the accepted commits, and the chain is
+  // seen through loader_section_shadow laid out as the specification's frame.
+  localparam int LOADS_W = $clog2(FRAME_BITS + 2) + 1;
+  localparam logic [LOADS_W-1:0] LOADS_FRAME = LOADS_W'(FRAME_BITS);
+  localparam logic [LOADS_W-1:0] LOADS_MORE = LOADS_W'(FRAME_BITS + 1);
+  localparam logic [SLICE_W-1:0] PASSTHROUGH_SLICE = {
+    COEF_W'(1) << COEF_FRAC, {(SLICE_W - COEF_W) {1'b0}}
+  };
+  localparam logic [FRAME_BITS-1:0] PASSTHROUGH_FRAME = {SECTIONS{PASSTHROUGH_SLICE}};
+
+  // Loads taken since the previous commit seen while not busy (or reset), stopping at "more"; a
+  // load or commit refused since then; bit k of spec_accepted_ago_q: accepted k + 1 clocks ago.
+  logic [   LOADS_W-1:0] spec_loads_taken_q;
+  logic                  spec_refused_since_q;
+  logic [  SECTIONS-1:0] spec_accepted_ago_q;
+  logic                  spec_busy;
+  logic                  spec_load_taken;
+  logic                  spec_commit_seen;
+  logic                  spec_request_refused;
+  logic [   LOADS_W-1:0] spec_loads_with_this;
+  logic                  spec_accept;
+  logic                  spec_error_event;
+  logic [FRAME_BITS-1:0] chain_seen;
+
+  assign spec_busy = |spec_accepted_ago_q;
+  assign spec_load_taken = coef_load && !spec_busy;
+  assign spec_commit_seen = coef_commit && !spec_busy;
+  assign spec_request_refused = spec_busy && (coef_load || coef_commit);
+  // a load in the commit's clock counts towards that commit
+  assign spec_loads_with_this = spec_loads_taken_q + LOADS_W'(spec_load_taken);
+  assign spec_accept = spec_commit_seen && (spec_loads_with_this == LOADS_FRAME) &&
+      !spec_refused_since_q;
+  assign spec_error_event = (spec_commit_seen && !spec_accept) || spec_request_refused;
+
+  for (genvar section = 0; section < SECTIONS; section++) begin : g_chain_seen
+    assign chain_seen[FRAME_BITS-1-section*SLICE_W-:SLICE_W] = loader_section_shadow[section];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_loads_taken_q   <= '0;
+      spec_refused_since_q <= 1'b0;
+      spec_accepted_ago_q  <= '0;
+    end else begin
+      if (spec_commit_seen) begin
+        spec_loads_taken_q   <= '0;
+        spec_refused_since_q <= 1'b0;
+      end else begin
+        if (spec_load_taken && (spec_loads_taken_q != LOADS_MORE)) begin
+          spec_loads_taken_q <= spec_loads_taken_q + LOADS_W'(1);
+        end
+        if (spec_request_refused) spec_refused_since_q <= 1'b1;
+      end
+      spec_accepted_ago_q <= SECTIONS'({spec_accepted_ago_q, spec_accept});
+    end
+  end
+
+  a_accept_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) loader_input_swap_s0 == spec_accept)
+  else
+    $error(
+        "swap marker %0b, but %0d loads were taken since the last commit (refused since: %0b)",
+        loader_input_swap_s0,
+        spec_loads_with_this,
+        spec_refused_since_q
+    );
+
+  a_busy_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_busy == spec_busy)
+  else $error("coef_busy %0b, but accepted commits say %0b", coef_busy, spec_busy);
+
+  a_error_raised :
+  assert property (@(posedge clk) disable iff (!rst_n) spec_error_event |=> coef_error)
+  else $error("a rejected commit or a refused request did not raise coef_error");
+
+  a_error_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> coef_error == ($past(
+      spec_error_event
+  ) || ($past(
+      coef_error
+  ) && !$past(
+      status_clear
+  ))))
+  else $error("coef_error is not the last error event or the held flag less the clear");
+
+  a_shadow_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) !spec_load_taken |=> $stable(chain_seen))
+  else $error("the shadow sets moved without a taken load");
+
+  a_shadow_frozen_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) spec_busy |=> $stable(chain_seen))
+  else $error("the shadow sets moved while busy");
+
+  a_shadow_shift :
+  assert property (@(posedge clk) disable iff (!rst_n) spec_load_taken |=> chain_seen == {$past(
+      chain_seen[FRAME_BITS-2:0]
+  ), $past(
+      coef_data
+  )})
+  else $error("a taken load did not shift coef_data into the shadow sets' frame");
+
+  a_sdo_far_end :
+  assert property (@(posedge clk) disable iff (!rst_n) coef_sdo == chain_seen[FRAME_BITS-1])
+  else $error("coef_sdo is not the far end of the shadow sets' frame");
+
+  // Flops with an asynchronous reset that is already low at time zero take it at the first rising
+  // edge; the falling-edge check starts after that edge.
+  bit clock_started;
+  initial clock_started = 1'b0;
+  always @(posedge clk) clock_started <= 1'b1;
+
+  // In reset: the reset set in the shadow, not busy, no error, no marker. Sampled at the falling
+  // edge, half a cycle after any rising edge.
+  logic loader_at_reset_values;
+  assign loader_at_reset_values = (chain_seen == PASSTHROUGH_FRAME) && !coef_busy && !coef_error &&
+      !loader_input_swap_s0;
+
+  a_loader_reset :
+  assert property (@(negedge clk) disable iff (!clock_started) !rst_n |-> loader_at_reset_values)
+  else $error("loader not at its reset values during reset");
 
   for (genvar section = 0; section < SECTIONS; section++) begin : g_slice
     a_shadow_slice :

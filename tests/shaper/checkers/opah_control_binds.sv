@@ -1,8 +1,9 @@
 // opah_control_binds: binds the control-unit checkers to every instance of their units, by module.
 // Compile it with the RTL and the checkers; each checker takes the unit's own width parameters.
 bind opah_coef_loader opah_coef_loader_checker #(
-    .COEF_W  (COEF_W),
-    .SECTIONS(SECTIONS)
+    .COEF_W   (COEF_W),
+    .COEF_FRAC(COEF_FRAC),
+    .SECTIONS (SECTIONS)
 ) u_coef_loader_checker (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -23,18 +24,19 @@ bind opah_coef_loader opah_coef_loader_checker #(
 bind opah_trigger_disc opah_trigger_disc_checker #(
     .DATA_W(DATA_W)
 ) u_trigger_disc_checker (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .flush               (flush),
-    .output_disc_valid_s4(output_disc_valid_s4),
-    .trig_threshold      (trig_threshold),
-    .trig_hysteresis     (trig_hysteresis),
-    .trig_negative       (trig_negative),
-    .trig_pulse          (trig_pulse),
-    .armed_q             (armed_q),
-    .threshold_q         (threshold_q),
-    .hysteresis_q        (hysteresis_q),
-    .negative_q          (negative_q)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .flush                (flush),
+    .output_disc_sample_s4(output_disc_sample_s4),
+    .output_disc_valid_s4 (output_disc_valid_s4),
+    .trig_threshold       (trig_threshold),
+    .trig_hysteresis      (trig_hysteresis),
+    .trig_negative        (trig_negative),
+    .trig_pulse           (trig_pulse),
+    .armed_q              (armed_q),
+    .threshold_q          (threshold_q),
+    .hysteresis_q         (hysteresis_q),
+    .negative_q           (negative_q)
 );
 
 bind opah_input_stage opah_input_stage_checker #(

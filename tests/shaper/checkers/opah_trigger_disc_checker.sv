@@ -6,6 +6,7 @@ module opah_trigger_disc_checker #(
     input logic                     clk,
     input logic                     rst_n,
     input logic                     flush,
+    input logic signed [DATA_W-1:0] output_disc_sample_s4,
     input logic                     output_disc_valid_s4,
     input logic signed [DATA_W-1:0] trig_threshold,
     input logic        [DATA_W-1:0] trig_hysteresis,
@@ -50,6 +51,78 @@ module opah_trigger_disc_checker #(
       trig_negative
   ))
   else $error("discriminator settings not registered every clock");
+
+  // Twins of the disc_arming proof (formal/shaper/disc_arming_harness.sv): when it fires and when
+  // it arms, against this checker's own settings registers (every clock, reset value 0), its own
+  // level in plain integers (so the negation saturates by a compare and thr - hyst cannot wrap) and
+  // its own armed flag.
+  localparam int LEVEL_MAX = (1 << (DATA_W - 1)) - 1;
+
+  int spec_threshold_q;
+  int spec_hysteresis_q;
+  bit spec_negative_q;
+  bit spec_armed_q;
+  int spec_level;
+  bit spec_sample_taken;
+  bit spec_reaches;
+  bit spec_below_rearm;
+  bit spec_fire;
+  bit spec_rearm;
+
+  always_comb begin
+    spec_level = spec_negative_q ? -int'(output_disc_sample_s4) : int'(output_disc_sample_s4);
+    if (spec_level > LEVEL_MAX) spec_level = LEVEL_MAX;
+  end
+  assign spec_sample_taken = output_disc_valid_s4 && !flush;
+  assign spec_reaches = spec_level >= spec_threshold_q;
+  assign spec_below_rearm = spec_level < spec_threshold_q - spec_hysteresis_q;
+  assign spec_fire = spec_sample_taken && spec_armed_q && spec_reaches;
+  assign spec_rearm = spec_sample_taken && !spec_armed_q && spec_below_rearm;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spec_threshold_q  <= 0;
+      spec_hysteresis_q <= 0;
+      spec_negative_q   <= 1'b0;
+      spec_armed_q      <= 1'b0;
+    end else begin
+      spec_threshold_q  <= int'(trig_threshold);
+      spec_hysteresis_q <= int'({1'b0, trig_hysteresis});
+      spec_negative_q   <= trig_negative;
+      if (flush || spec_fire) spec_armed_q <= 1'b0;
+      else if (spec_rearm) spec_armed_q <= 1'b1;
+    end
+  end
+
+  a_pulse_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> trig_pulse == $past(spec_fire))
+  else
+    $error(
+        "trig_pulse %0b, but armed and level against threshold say %0b",
+        trig_pulse,
+        $past(
+            spec_fire
+        )
+    );
+
+  a_armed_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) armed_q == spec_armed_q)
+  else $error("armed %0b, but the arming rules say %0b", armed_q, spec_armed_q);
+
+  a_rearm_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |=> armed_q == $past(
+      spec_sample_taken && spec_below_rearm
+  ))
+  else $error("re-armed without a taken sample below threshold - hysteresis, or failed to");
+
+  a_armed_holds :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (armed_q && !flush) ##1 !trig_pulse |-> armed_q)
+  else $error("disarmed without a pulse or a flush");
+
+  a_disarmed_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> !armed_q)
+  else $error("armed in the first clock after reset");
 
   // Flops with an asynchronous reset that is already low at time zero take it at the first rising
   // edge; the falling-edge checks start after that edge.
