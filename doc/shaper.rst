@@ -576,10 +576,12 @@ Mutants (``make mutants``, table in ``tests/shaper/mutants``): 30 one-line fault
 with a fixed seed, half in control logic, each applied to a copy of the RTL and run against the
 bench that must catch it; a survivor gets a new test or an equivalence proof.
 
-Formal (``formal/``, SymbiYosys, complete proofs): out_valid follows adc_valid by exactly LATENCY;
-a coefficient set never changes mid-sample (epoch tracking); saturation never wraps; the trigger
-is one clock long and silent during reset; the Booth and carry-save datapath equals a plain
-multiply-add at reduced widths. Each property is also concurrent SVA in a bound checker run by
+Formal (``formal/shaper/``, SymbiYosys, complete proofs): out_valid follows adc_valid by exactly
+LATENCY; a coefficient set never changes mid-sample (epoch tracking); saturation never wraps; the
+trigger is one clock long and silent during reset; the loader accepts a commit exactly when the
+frame is whole and nothing was refused, raises coef_error on every other commit and refusal, and
+is busy exactly SECTIONS clocks; the discriminator fires and re-arms exactly by its rules; the
+Booth and carry-save datapath equals a plain multiply-add at reduced widths. Each property is also concurrent SVA in a bound checker run by
 the Verilator benches. Every proof states its parameters, depth and engine.
 
 Implementation
