@@ -4,7 +4,8 @@ MODEL_SRC := $(wildcard $(MODEL_DIR)/*.py) $(wildcard tests/shaper/cases/*.py)
 MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 
 # Cases written at the default parameters, and those also written at the reduced set.
-VECTOR_CASES := tone impulse_near_circle step_saturation swap_toggle random bad_frames throughput
+VECTOR_CASES := tone impulse_near_circle step_saturation swap_toggle random bad_frames throughput \
+  coef_extremes
 VECTOR_REF_CASES := tone impulse_near_circle throughput
 VECTOR_CASES_REDUCED := step_saturation swap_toggle random bad_frames
 VECTORS_DIR := $(BUILD)/vectors

@@ -20,7 +20,8 @@ TOP_BIN_REDUCED := $(TOP_BUILD)/reduced/Vtb_opah_shaper
 # Vectors from the reference model (tests/shaper/model/bench.mk), at the default and the reduced set.
 TOP_VECTORS := $(BUILD)/vectors
 TOP_VECTORS_REDUCED := $(BUILD)/vectors_reduced
-TOP_CASES := tone impulse_near_circle step_saturation swap_toggle random bad_frames throughput
+TOP_CASES := tone impulse_near_circle step_saturation swap_toggle random bad_frames throughput \
+  coef_extremes
 TOP_REDUCED_CASES := random swap_toggle step_saturation bad_frames
 TOP_SEED := 7
 # The throughput case holds adc_valid high for at least this many cycles.

@@ -66,33 +66,58 @@ and a 1 or 0 telling whether the accuracy target applies to it (0 when the sampl
 
 ## Coverage
 
-`make coverage` (`coverage.mk`) rebuilds every bench into `$(BUILD)/coverage/benches` with
-Verilator `--coverage-line --coverage-user --coverage-per-instance`, runs each on its usual seed
-with its own data file (`$(BUILD)/coverage/dat/<run>.dat`), merges them with `verilator_coverage`
-and reports on the files of `rtl/` only, per file and in total. It fails when a bench fails, a data
-file is missing, lines or branches are below the specification's 90%, or a cover point of the test
-plan is never hit.
+`make coverage` (`tests/coverage.mk`) covers every block of `BLOCKS` in turn (`make
+coverage-block-<b>` one block, `make coverage-report-block-<b>` reports its last run again). It
+rebuilds the block's benches into `$(BUILD)/coverage/<b>/benches` with Verilator `--coverage-line
+--coverage-user --coverage-per-instance`, those that compile the whole RTL also with
+`--coverage-toggle`, runs each on its usual seed with its own data file
+(`$(BUILD)/coverage/<b>/dat/<run>.dat`) and reports on the files of the block's file list
+(`rtl/opah_<b>.f`), per file and in total; a shared unit counts in every block that lists it. A
+block fails when a bench fails, a data file is missing, lines or branches are below the
+specification's 90 %, flop bit toggles below 90 %, or a cover point of its test plan is never hit.
 
-- Lines: the `DA` records of `verilator_coverage --write-info` for `rtl/*.sv`, that is every
-  source line carrying a coverage point in some build, hit if any instance in any run reached it.
+A block takes part through `tests/<b>/coverage.mk` (its variables described in `coverage.mk`):
+`<b>_COV_RTL_BENCHES` and `<b>_COV_UNIT_BENCHES` (built with and without the cover modules
+`<b>_COV_PLAN_SRC` and toggle coverage), `<b>_COV_RUNS`, `<b>_COV_RUN_GROUPS`, `<b>_COV_TOGGLE_RUNS`,
+`<b>_COV_PLAN_POINTS` and `<b>_COV_EXCLUSIONS`; each bench run passes `$(call bench_cov_file,<run>)`.
+
+- Lines: the `DA` records of `verilator_coverage --write-info` for the block's files, that is
+  every source line carrying a coverage point in some build, hit if any instance in any run
+  reached it. The runs are merged without their toggle points, which would give every signal's
+  declaration a line record.
 - Branches: every arm point in the merged data, read from the data file itself (the lcov `BRDA`
   records list only lines with more than one point): Verilator's branch points (if and its
   implicit else, `?:`) and its line points on if, else-if, else and case arms; one per source
   position, hit if any instance in any run took it.
-- Verilator puts no point on continuous assignments or generate structure, and none on code that
-  no build elaborates: `opah_booth_pp`, `opah_csa_3to2` and `opah_shaper` carry none, so the
-  figures say nothing about them. Toggle and expression coverage are not run.
-- Cover points: the test plan's list, each mapped to one cover property in `coverage.mk`. The
-  sections' swap and clamp points and the status_clear race must be hit in every bound instance
-  (every section of the top cascade, every sticky bank, the unit benches), the others in at least
-  one. The default and reduced top builds share instance names, so their counts add up. The points that no checker has (the
-  commit wrong-count classes, trigger fired, re-armed and suppressed while disarmed, status_clear
-  racing a set) are cover modules in `checkers/`, bound only into the coverage builds of
-  the benches that compile the whole RTL.
-- Exclusions: `coverage_exclusions.txt`, a line range and its reason each; an exclusion that matches
-  no line fails the run. The only one: the constant functions of `opah_csa_tree`, which run at
-  elaboration only.
+- Flop bit toggles: the flop bits are the outputs of every flop cell that Yosys (`read_slang`,
+  `proc`, `flatten`) finds in the block at its default parameters, named by instance path and
+  the signal its always_ff assigns; every such bit must have exactly one Verilator toggle point
+  pair in the block top's instance, or the run fails. Only the toggle runs count (the shaper's:
+  the top bench's default-parameter cases; the unit benches and the reduced set do not). Verilator
+  counts from a zero copy of each signal, so the random start state and the first reset can add a
+  rise and a fall the design never made: a bit counts as toggled when one run shows it rising at
+  least twice and falling at least twice. Combinational nets are not measured.
+- Verilator puts no line point on continuous assignments or generate structure, and none on code
+  that no build elaborates: `opah_booth_pp`, `opah_csa_3to2` and `opah_shaper` carry none, and
+  have no flops, so the figures say nothing about them. Expression coverage is not run.
+- Cover points: the test plan's list, each mapped to one cover property in
+  `shaper/coverage.mk`. The sections' swap and clamp points and the status_clear race must be hit
+  in every bound instance (every section of the top cascade, every sticky bank, the unit benches),
+  the others in at least one. The default and reduced top builds share instance names, so their
+  counts add up. The points that no checker has (the commit wrong-count classes, trigger fired,
+  re-armed and suppressed while disarmed, status_clear racing a set) are cover modules in
+  `shaper/checkers/`, bound only into the coverage builds of the benches that compile the whole
+  RTL.
+- Exclusions: `shaper/coverage_exclusions.txt`, a line range or a flop bit pattern and its reason
+  each; an exclusion that matches no line or no flop bit fails the run. The only one: the constant
+  functions of `opah_csa_tree`, which run at elaboration only. No flop bit is excluded: the top
+  case `coef_extremes` loads every coefficient word at -4 and just under +4 by turns and swings the
+  discriminator settings between their range ends, which moves the coefficient and setting bits
+  that the other cases leave still.
 
-Last run (13 builds, 22 runs, about 3 minutes on 8 cores): lines 100.0% (158/158), branches
-100.0% (78/78), cover points 16/16, 17 points on 22 lines excluded. Target: 90% lines, 90%
-branches, every cover point.
+Last run of the shaper (`make coverage JOBS=3 COV_JOBS=2`; 13 builds, 23 runs, 10 minutes on
+an 8-core machine shared with a layout run, load average above 20): lines 100.0%
+(158/158), branches 100.0% (78/78), flop bit toggles 100.0% (1397/1397 over the 8 default-parameter
+top cases), cover points 16/16, 17 points on 22 lines excluded. Toggle coverage costs the top
+bench most: its coverage build took 2m14s instead of 1m04s and a case ran 5.5 s instead of 0.2 s
+(random case). Target: 90% lines, 90% branches, 90% flop bits, every cover point.
