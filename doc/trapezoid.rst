@@ -312,8 +312,8 @@ the largest k, m and M:
 * **p** = (B_k (1 - z^-l)) x: k taps +1 and k taps -1, so abs(p) <= k (2^DATA_W - 1), P_W bits.
 * **M d**: Mi < 2^DECAY_W, abs(d) < 2^(DATA_W+1), so abs(Mi d) < 2^(DECAY_W+DATA_W+1), MD_W bits.
 * **r** = p + M d: abs(R) <= 2^DECAY_FRAC RISE_MAX (2^DATA_W - 1) +
-  (2^DECAY_W - 1)(2^(DATA_W+1) - 2), R_W bits. R is never registered: it is formed inside the s
-  adder, modulo 2^S_W.
+  (2^DECAY_W - 1)(2^(DATA_W+1) - 2), a bound (p and d are not independent), and R_W =
+  clog2(bound + 1) + 1 bits. R is never registered: it is formed inside the s adder, modulo 2^S_W.
 * **s** = sum h(j) x(n - j), exactly. abs(x) <= 2^(DATA_W-1), so
   abs(S) <= 2^(DATA_W-1) x 2^DECAY_FRAC sum abs(h) <= 2^(DATA_W-1) HSUM_MAX. S_W = DATA_W +
   clog2(HSUM_MAX + 1) gives HSUM_MAX < 2^(S_W - DATA_W), hence **abs(S) < 2^(S_W-1)** always.
@@ -608,6 +608,9 @@ r+5    trap_valid with x(0)'s output (if in_valid in cycle r+1); the earliest en
        (trigger on x(0), peak_delay 0)
 ====== ====================================================================================
 
+A flush on the pins in cycle r+1 makes one capture from those pins (the reset's and the flush's
+are the same clock), discards that cycle's sample, and takes x(0) from cycle r+2.
+
 Status
 ======
 
@@ -704,7 +707,8 @@ Impulse response, independently of the recursion, convolves the input with it di
 (``numpy.convolve``, a direct sum, not an FFT) and divides by 2^sh. Every tap is a multiple of
 2^-DECAY_FRAC, every partial sum below 2^(S_W-1-DECAY_FRAC) in magnitude, so with S_W <= 53 the
 float64 sum is exact as well. The error is abs(trap_data - reference) (and the same for the energy)
-over the samples where neither is beyond the output range; **target at most 1 LSB**, expected
+over the samples where neither the output saturates nor the unrounded reference lies outside the
+output range; **target at most 1 LSB**, expected
 0.5 (the rounding alone). A larger error is a fault in the design or the model, not a budget to
 spend.
 
@@ -829,8 +833,10 @@ status_clear racing each flag; abs(S) above 2^(S_W-2) (the top bits in use).
 Proofs (``formal/trapezoid``, SymbiYosys, complete, each stating its parameters, depth and
 engine; each property also concurrent SVA in a checker):
 
-* **trap latency**: trap_valid in cycle c equals in_valid in cycle c - LATENCY, unless flush was
-  high in cycle c - 4, c - 3 or c - 2 or reset was active after cycle c - 4 (top, reduced widths).
+* **trap latency**: in pin terms, the sample on the pins in cycle t gives trap_valid in cycle
+  t + LATENCY exactly when in_valid is high in t, rst_n is high in cycles t - 2 through t + 4 and
+  flush is low in t, t + 1 and t + 2; trap_valid is low in every other cycle (top, reduced
+  widths).
 * **energy event**: a trigger on a valid sample that finds no capture pending is followed by
   exactly one energy_valid, with the trap_valid of the sample peak_delay valid samples later, and
   none else, unless a flush or reset drops it; energy_valid never comes without such a trigger
