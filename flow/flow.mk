@@ -29,10 +29,11 @@ flow-check:
 	@$(call require,$(YOSYS))
 	@$(call require,openroad)
 
-# A block's flow/<b>/prepare_macros.sh, if present, writes what the flow needs of its macros into
-# the work folder before the flow reads its settings.
-flow_prepare = mkdir -p $(call flow_work,$(1)); \
-  if [ -f flow/$(1)/prepare_macros.sh ]; then bash flow/$(1)/prepare_macros.sh $(call flow_work,$(1)); fi
+# A block built with the SRAM macro (its <b>_MODELS holds the macro's simulation model) gets the
+# macro's LEF written into its work folder before the flow reads its settings (flow/sram_macro.mk).
+flow_prepare = mkdir -p $(call flow_work,$(1)) \
+  $(if $(filter %/sram_1rw1r_32_256_8_sky130.sv,$($(1)_MODELS)), \
+    && bash flow/sram_prepare.sh $(call flow_work,$(1)))
 
 $(addprefix synth-,$(BLOCKS)): synth-%: flow-check
 	@[ -f flow/$*/config.mk ] || { echo "error: flow/$*/config.mk missing" >&2; exit 1; }

@@ -3,38 +3,19 @@
 
 OPAH_FLOW_DIR := $(abspath $(dir $(DESIGN_CONFIG)))
 OPAH_ROOT := $(abspath $(OPAH_FLOW_DIR)/../..)
-OPAH_SC_LIB_DIR := $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib
+include $(OPAH_ROOT)/flow/common.mk
 
 export DESIGN_NAME = opah_shaper
-export PLATFORM = sky130hd
 
 # The same file list every other tool reads; the package comes first in it.
 export VERILOG_FILES = $(addprefix $(OPAH_ROOT)/rtl/,$(shell cat $(OPAH_ROOT)/rtl/opah_shaper.f))
 export SDC_FILE = $(OPAH_FLOW_DIR)/constraint.sdc
 
-# slang reads the packages, packed structs and type parameters that Yosys's own reader does not.
-export SYNTH_HDL_FRONTEND = slang
-# Without -noabc the generic ABC pass turns the adders into ripple chains before the flow's own
-# adder mapping sees them.
-export SYNTH_ARGS = -noabc
 # Hierarchical mode keeps a unit as its own ABC run only above this size (NAND2 equivalents). No
 # unit of this block reaches it, so the netlist is flat: kept as modules, the carry-save trees
 # could not absorb the constant bits of their rows, which cost 24 % more cell area.
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 60000
-
-# Sign-off corners: setup at slow (ss, 100 C, 1.60 V), hold at fast (ff, -40 C, 1.95 V).
-export CORNERS = slow fast
-export SLOW_LIB_FILES = $(OPAH_SC_LIB_DIR)/sky130_fd_sc_hd__ss_100C_1v60.lib
-export FAST_LIB_FILES = $(OPAH_SC_LIB_DIR)/sky130_fd_sc_hd__ff_n40C_1v95.lib
-# Over-fix hold by 0.15 ns so the fast corner keeps positive hold slack after routing, where the
-# extracted wires differ from the estimates the repair worked with.
-export HOLD_SLACK_MARGIN = 0.15
-
-# The platform's extraction rules are another library's; the kit's nominal rules match sky130A.
-export RCX_RULES = $(PDK_ROOT)/sky130A/libs.tech/openlane/rules.openrcx.sky130A.nom.calibre
-
-export NUM_CORES := $(shell nproc)
 
 # Floorplan for some tens of thousands of cells: the synthesized cell area, about 0.37 mm^2
 # (flow/README.md), at about 45 % core utilization, so the compressor trees' dense local wiring

@@ -10,6 +10,8 @@ outside the tracked files.
 | `flow.mk` | `synth-<block>`, `pnr-<block>` and `synth` (every block) for the top Makefile |
 | `report.tcl` | cell count, slack at both corners, constraint checks, routing and DRC checks; sources the block's `report_paths.tcl` if it has one |
 | `gatelevel.mk` | `make gatelevel`: the shaper's synthesized netlist in Icarus and Verilator |
+| `common.mk` | settings every block's `config.mk` includes: platform, slang front end, `-noabc`, the two corners, hold margin, extraction rules |
+| `sram_macro.mk`, `sram_prepare.sh`, `sram_power.tcl` | what a block with tiles of the kit's `sram_1rw1r_32_256_8_sky130` adds: the macro's views and corners, its LEF with the platform's layer names, its supply pins (below) |
 | `<block>/config.mk`, `<block>/constraint.sdc` | the block's ORFS settings and timing constraints, each setting with its reason |
 | `<block>/README.md` | the block's settings explained and its figures, with the date and make target of each |
 
@@ -28,3 +30,21 @@ extraction. A report that could not be written fails the target too.
 
 A layout takes hours and the flow reads the sources at synthesis only; to keep editing while it
 runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr-<block>`).
+
+## SRAM macros
+
+A block whose RAM wrapper becomes macro tiles at its default parameters (its `<b>_MODELS` in the
+Makefile holds the macro's simulation model) includes `sram_macro.mk` in its `config.mk`, and
+`flow.mk` runs `sram_prepare.sh` for it before the flow starts:
+
+- LEF: the kit's LEF of this macro names its routing layers `m1` .. `m4`, where the sky130hd
+  technology LEF has `met1` .. `met4`; OpenROAD then refuses it (`ODB-0176 undefined layer (m4)`).
+  `sram_prepare.sh` writes a copy into the block's work folder with the layer names changed, and
+  fails if any layer is left unrenamed; nothing else in the file changes.
+- Liberty: the typical file (TT, 1.8 V, 25 C) for synthesis, which blackboxes the macro; the SS
+  and FF files for the slow and fast corners. Those are at 1.8 V and 25 C, not at the standard
+  cells' ss_100C_1v60 and ff_n40C_1v95: the macro is timed at the nearest corners the kit has.
+- Power: the macro's supply pins are `vdd` and `gnd`, which the platform's global connections do
+  not match; `sram_power.tcl` (run before the platform's PDN script) ties them to VDD and VSS, and
+  the platform's macro grids connect the macros' met4 pins to the met5 straps.
+- Placement: a 20 um halo around each macro, placement by the flow.

@@ -1,28 +1,15 @@
 # Synthesis and layout of opah_readout
 
-The readout buffer's settings for the project's flow (`flow/README.md`): `config.mk`,
+The readout buffer's settings for the project's flow (`flow/README.md`): `config.mk` and
 `constraint.sdc` (the shaper's kind: 40 ns clock, a fifth of the period as input and output delay
-on every port, `rst_n` a false path into the reset synchronizer only), `macro_power.tcl` and
-`prepare_macros.sh`. `make synth-readout` and `make pnr-readout` run them in
+on every port, `rst_n` a false path into the reset synchronizer only). `make synth-readout` and `make pnr-readout` run them in
 `build/flow/readout/`.
 
 ## The macros
 
 At the default parameters the sample ring is 1,024 words of 32 bits, four tiles of the kit's
-`sram_1rw1r_32_256_8_sky130` (`opah_ram_sky130_tiles`). The flow takes the macro's views from
-the kit:
-
-- LEF: the kit's LEF of this macro names its routing layers `m1` .. `m4`, where the sky130hd
-  technology LEF has `met1` .. `met4`; OpenROAD then refuses it (`ODB-0176 undefined layer (m4)`).
-  `prepare_macros.sh` writes a copy into the work folder with the layer names changed, and
-  fails if any layer is left unrenamed; nothing else in the file changes.
-- Liberty: the typical file (TT, 1.8 V, 25 C) for synthesis, which blackboxes the macro; the SS
-  and FF files for the slow and fast corners. Those are at 1.8 V and 25 C, not at the standard
-  cells' ss_100C_1v60 and ff_n40C_1v95: the macro is timed at the nearest corners the kit has.
-- Power: the macro's supply pins are `vdd` and `gnd`, which the platform's global connections do
-  not match; `macro_power.tcl` (run before the platform's PDN script) ties them to VDD and VSS,
-  and the platform's macro grids connect the macros' met4 pins to the met5 straps.
-- Floorplan: 1,100 x 1,100 um die, 20 um halo around each macro, macro placement by the flow.
+`sram_1rw1r_32_256_8_sky130` (`opah_ram_sky130_tiles`), taken into the flow as `flow/README.md`
+("SRAM macros") describes. Floorplan: 1,100 x 1,100 um die.
 
 ## Figures
 

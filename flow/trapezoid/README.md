@@ -1,0 +1,53 @@
+# Synthesis and layout of opah_trapezoid
+
+The trapezoidal filter's settings for the project's flow (`flow/README.md`): `config.mk`,
+`constraint.sdc` (the shaper's kind: 40 ns clock, a fifth of the period as input and output delay
+on every port, `rst_n` a false path into the reset synchronizer only) and `report_paths.tcl`.
+`make synth-trapezoid` and `make pnr-trapezoid` run them in `build/flow/trapezoid/`.
+
+## The macros
+
+At the default parameters delay line 1 is 256 x 16 = 4,096 bits, exactly at the RAM wrapper's
+limit, so it is a flop array; delay line 2 is 512 x 17 = 8,704 bits, two tiles of the kit's
+`sram_1rw1r_32_256_8_sky130` (`opah_ram_sky130_tiles`, one column of two rows, 17 bits of each
+32-bit word used). The flow takes the macro's views from the kit, as for the readout buffer
+(`flow/README.md`, "SRAM macros").
+
+Floorplan: 1,100 x 1,100 um die, 20 um halo around each macro, macro placement by the flow.
+Sized from the synthesized area below (about 0.24 mm^2 of cells beside 0.34 mm^2 of macros); no
+layout has been run with it.
+
+## Paths reported on their own
+
+`report_paths.tcl` adds, at the slow corner, the worst path into each pipeline stage's registers:
+the comb's d (s1 cycle), the pole-zero multiply and the accumulator p (s2 cycle), and the
+accumulator s with the two output scales (s3 cycle, the longest logic: S_q, p 2^DECAY_FRAC and
+Mi d through one 3:2 row and one 50-bit carry-propagate adder, then the shift, the rounding
+increment and the clamp of each scale).
+
+## Figures
+
+After synthesis (`make synth-trapezoid`, 2026-12-19; ideal clock, no wire parasitics, flop D and
+enable pins and the outputs only, as for the shaper and the readout buffer):
+
+| figure | value |
+|---|---|
+| cells | 17,975 standard cells (4,551 flops, 4,096 of them delay line 1) and 2 macros; the report counts 17,977 instances |
+| design area | 572,977 um^2 (the two macros, 336,978 um^2 with their tile logic, included) |
+| worst setup, slow corner | +11.84 ns, 21 cell levels: line 2's macro read data (launched at the falling edge, 20 ns) through the tile's read-data select, the partner select and the d subtraction into `u_comb.comb_d_s2[17]` |
+| worst setup, fast corner | +17.04 ns, the same path |
+| worst hold | +0.678 ns slow, +0.204 ns fast (the reset synchronizer, before clock tree and hold repair) |
+
+The worst path into each stage at the slow corner (`report_paths.tcl`):
+
+| stage registers | slack | arrival | cell levels |
+|---|---|---|---|
+| comb, `comb_d_s2` | +11.84 ns | 27.59 ns (launched at the falling edge, 20 ns) | 21 |
+| pole-zero multiply, `mult_md_s3` | +24.41 ns | 14.84 ns | 29 |
+| accumulator p, `accum_p_q` | +32.11 ns | 7.18 ns | 18 |
+| accumulator s, `accum_s_q` | +31.24 ns | 8.04 ns | 14 |
+| trapezoid scale, `scale_out_data` | +25.45 ns | 14.00 ns | 28 |
+| energy scale, `scale_out_data` | +25.52 ns | 13.79 ns | 28 |
+
+The macro gives its read data after the falling edge, so line 2's partner has half a period;
+it is the worst path and keeps more than 11 ns. Layout (`make pnr-trapezoid`) has not been run.
