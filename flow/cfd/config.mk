@@ -10,8 +10,8 @@ export DESIGN_NAME = opah_cfd
 export VERILOG_FILES = $(addprefix $(OPAH_ROOT)/rtl/,$(shell cat $(OPAH_ROOT)/rtl/opah_cfd.f))
 export SDC_FILE = $(OPAH_FLOW_DIR)/constraint.sdc
 
-# Flat synthesis (the flow's default): the block is a few thousand cells, and kept as a module of
-# its own the carry-save tree of c(n) could not absorb the constant bits of its rows.
+# Flat synthesis (the flow's default): the block is a few thousand cells, and the shaper found that
+# a carry-save tree kept as a module of its own cannot absorb the constant bits of its rows.
 
 # Floorplan: the synthesized cell area, about 0.104 mm^2 (README.md), at about 45 % core
 # utilization; the core sits 10 um inside the die on every side, room for the pins.

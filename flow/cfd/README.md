@@ -2,12 +2,11 @@
 
 The constant-fraction discriminator's settings for the project's flow (`flow/README.md`):
 `config.mk` (sources from `rtl/opah_cfd.f` and the floorplan; the front end, corners, hold margin
-and extraction rules from `flow/common.mk`),
-`constraint.sdc` (the shaper's kind: 40 ns clock, a fifth of the period as input and output delay
-on every port, `rst_n` a false path into the reset synchronizer only) and `report_paths.tcl` (the
-s2 decision path and the divider's stages, reported on their own). `make synth-cfd` and
-`make pnr-cfd` run them in `build/flow/cfd/`. The block has no memory macro: the delay register,
-the divider stages and the event line are flops.
+and extraction rules from `flow/common.mk`), `constraint.sdc` (the shaper's kind: 40 ns clock, a
+fifth of the period as input and output delay on every port, `rst_n` a false path into the reset
+synchronizer only) and `report_paths.tcl` (the s2 decision path and the divider's stages, reported
+on their own). `make synth-cfd` and `make pnr-cfd` run them in `build/flow/cfd/`. The block has
+no memory macro: the delay register, the divider stages and the event line are flops.
 
 ## Settings and why
 
@@ -15,8 +14,9 @@ the divider stages and the event line are flops.
   `fast` (ff, -40 C, 1.95 V); `SYNTH_ARGS = -noabc`, without which the generic ABC pass turns the
   adders into ripple chains before the flow's adder mapping sees them; `HOLD_SLACK_MARGIN = 0.15`;
   the kit's nominal OpenRCX rules.
-- Flat synthesis (the flow's default): the block is small, and the carry-save tree of c(n) absorbs
-  the constant bits of its rows only when it is not kept as a module of its own.
+- Flat synthesis (the flow's default): the block is small, and a carry-save tree kept as a module
+  of its own cannot absorb the constant bits of its rows (the shaper's finding,
+  `flow/shaper/README.md`; not measured for this block).
 - Floorplan: 500 x 500 um die, core 10 um inside: about 45 % utilization of the synthesized cell
   area.
 
