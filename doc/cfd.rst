@@ -755,8 +755,17 @@ and noise of a few LSB never reaches it. Over the range the crossing sample come
 samples after the arming sample, inside a window of 16.
 
 The top bench measures the walk on the design's own output with these settings, one phase set
-for all amplitudes, and must stay at or below 0.05 sample; the study's figures are not the
-measurement.
+for all amplitudes, as max - min over the amplitudes of the mean of (t - t0), and must stay at or
+below 0.05 sample; the study's figures are not the measurement. The jitter it prints is the
+largest, over the amplitudes, of the rms and the peak-to-peak spread over phases. Linear
+interpolation of the sampled pulse puts the block's time on average 7.094 samples after the
+start, not at the continuous 7.11: a constant bias that does not depend on the amplitude and so
+is no walk; no test compares against 7.11.
+
+At the reduced parameter set (DATA_W 8, WINDOW_MAX 15) these settings do not fit: the cases scale
+pulse amplitudes, threshold and hysteresis by 2^(DATA_W - 16) (threshold 2, hysteresis 1), cap
+hand-made levels at full scale and take the window as min(16, WINDOW_MAX). The walk target is
+checked at the default set only; at the reduced set the walk is printed.
 
 Verification plan
 =================
