@@ -851,8 +851,9 @@ engine; each property also concurrent SVA in a checker):
 Not run by this plan: the kit's own Verilog model of the macro (the project's model stands in);
 gate-level simulation with macros; timing of the macros at the standard cells' corners (their
 Liberty is at 25 C only); the layout. A formal proof of the multiply is not planned (the unit
-bench is exhaustive at the reduced widths). Mutants follow with the release. No figure above has
-been measured yet; each names the target that will measure it.
+bench is exhaustive at the reduced widths). Mutants follow with the release. The figures above
+are this document's derivations; what the targets measured is in the README, each with the
+make target that measured it.
 
 Naming
 ======
