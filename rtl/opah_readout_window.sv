@@ -1,6 +1,8 @@
 // opah_readout_window: the window tracker. Accepts or drops a trigger, opens the event, extends it
 // on later triggers in its post part up to MAX_EVENT, closes it at its last sample or when the
-// ring fills, and pushes its descriptor into the descriptor FIFO at the close.
+// ring fills, and pushes its descriptor into the descriptor FIFO at the close. It relies on its
+// neighbours: the input stage empties the slot of a flush clock, and the writer's space check
+// fails whenever the sample is lost to a full ring.
 module opah_readout_window #(
     parameter  int  BUF_SAMPLES = opah_readout_pkg::BUF_SAMPLES_DEFAULT,
     parameter  int  PRE_MAX     = opah_readout_pkg::PRE_MAX_DEFAULT,
