@@ -765,16 +765,16 @@ test-trapezoid-model       the model's own checks: the recursion against the clo
                            table at both sets (and the worst-case input reaching it), this
                            document's cycle tables (delay line, peak capture, gaps, flush,
                            reset), float64 exactness
-test-trapezoid-delay-line  ``opah_trapezoid_delay_line`` at 256 x 16 (flops), 512 x 17 (macro
+test-trapezoid-delay       ``opah_trapezoid_delay_line`` at 256 x 16 (flops), 512 x 17 (macro
                            tiles) and the reduced 8 x 8 and 16 x 9: every partner against a
                            reference queue; delays 1 (bypass), 2, random, DEPTH; captures mid-
                            stream with a new delay (zeros, no stale word); long gaps; reset
                            mid-run; the RAM checker's same-address assertion on
-test-trapezoid-pz-mult     ``opah_trapezoid_pz_mult`` against a plain product (the bench uses
+test-trapezoid-mult        ``opah_trapezoid_pz_mult`` against a plain product (the bench uses
                            ``*``): at the default widths (18 x 24) random and the extremes
                            (d = +-(2^17 - 2), 0, +-1; Mi = 0, 1, all ones); exhaustive at the
                            reduced widths (10 x 12)
-test-trapezoid-accum       p and s against the model's accumulators, hold on empty slots,
+test-trapezoid-accum       p and s against exact sums in the bench, hold on empty slots,
                            restart on flush; wrap-around: an instance narrower than the
                            derivation allows, random increments, the words equal to the exact
                            sums modulo 2^W, and at the true widths long runs of full-scale
