@@ -53,21 +53,32 @@ The recovery check of the unbuffered reset net (one flop driving about 1,400 cle
 slow corner) is not part of these figures; it is timed after the clock tree and the reset
 buffering, in `make pnr`.
 
-After layout (`make pnr`): not run to completion. One run on 2026-12-18, with these settings and
-the RTL above, went through floorplan, placement, clock tree and global route in about an hour on
-8 cores and was stopped in detailed routing. The flow's own stage reports gave:
+After layout (`make pnr-shaper`): not run to completion. Two runs, with these settings and the
+RTL above:
+
+- 2026-12-18: floorplan, placement, clock tree and global route in about an hour on 8 cores;
+  stopped in detailed routing after its second iteration.
+- 2026-12-19 (the same RTL and the same settings, moved into `flow/shaper/` and
+  `flow/common.mk`): floorplan to global route in 33 minutes; the first detailed-route
+  iteration took 91 minutes on a machine shared with other builds (2 h 14 min of CPU); the run
+  was stopped at the start of the second iteration, when the work stopped.
+
+The flow's own stage reports gave the same figures in both runs:
 
 | stage | figure |
 |---|---|
 | clock tree (`4_cts_final.rpt`) | worst setup slack +11.42 ns (slow), worst hold slack +0.20 ns (fast) |
-| global route (`5_global_route.rpt`) | worst setup slack +10.11 ns, slow corner, arrival 30.90 ns: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[52]`; worst hold slack +0.22 ns, fast corner; no negative slack, including the reset recovery checks; three global-route cells with an overflow of one track, all in pre-term carry-save trees |
-| detailed route | 67,892 violations after the first iteration, 56,153 after the second, when the run was stopped |
+| global route (`5_global_route.rpt`) | worst setup slack +10.11 ns, slow corner, arrival 30.90 ns: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[52]`; worst hold slack +0.22 ns, fast corner; no negative slack, including the reset recovery checks; no overflow after the repair iterations; met1 and met2 at 67 % of their routing resource, met3 48 %, met4 38 % |
+| detailed route, first iteration | 67,892 violations: 43,757 met1 shorts, 7,396 met2 shorts, 7,257 met1 and 2,581 met2 spacing, the rest on the upper layers; 2,574,525 um of wire, 406,774 vias |
+| detailed route, second iteration (2026-12-18 only) | 56,153 violations, when the run was stopped |
 
 So the release checks (every net routed, no router DRC violation, no negative slack after
-routing) have not been shown. The slow fall of the router's violation count points at routing
-congestion in the carry-save trees; a lower `PLACE_DENSITY` or a larger core is the first thing
-to try. `flow/report.tcl`'s final-stage branch (routed nets, DRC count, extracted timing) has not
-run yet.
+routing) have not been shown, and `flow/report.tcl`'s final-stage branch has not run. Two thirds
+of the violations are met1 shorts, where the compressor trees' cells and their pin access
+crowd the lowest layer: the next attempt should give met1 more room (a larger core than 930 x
+930 um at the same 43 % cell utilization does not change the local density that
+`PLACE_DENSITY` 0.55 sets, so lower `PLACE_DENSITY` towards the utilization, pad the cells in
+placement, or raise met1's routing-layer adjustment) and run on a machine to itself.
 
 ## Gate-level
 
