@@ -16,10 +16,20 @@ export TMPDIR ?= /tmp
 # The blocks. Block <b> has its top opah_<b> in rtl/, its file list rtl/opah_<b>.f (package
 # first), its Verilator waiver file rtl/opah_<b>.vlt, its specification doc/<b>.rst, its tests in
 # tests/<b>/ (block.mk), its proofs in formal/<b>/ (proofs.mk) and its flow settings in flow/<b>/.
-BLOCKS := shaper
+BLOCKS := shaper readout trapezoid cfd
 
 # A reduced parameter set per block, run by lint, elab and the benches, so the parameters are real.
 shaper_REDUCED := DATA_W=8 COEF_W=12 COEF_FRAC=10 GUARD_W=4 SECTIONS=2
+readout_REDUCED := DATA_W=8 BUF_SAMPLES=64 PRE_MAX=7 POST_MAX=15 MAX_EVENT=32 DESC_DEPTH=4 COUNT_W=4
+trapezoid_REDUCED := DATA_W=8 RISE_MAX=8 FLAT_MAX=8 DECAY_W=12 DECAY_FRAC=4 ENERGY_W=12 PEAK_MAX=31
+cfd_REDUCED := DATA_W=8 DELAY_MAX=4 FRACTION_W=4 FINE_W=4 WINDOW_MAX=15 MISSED_W=4 TIME_W=48
+
+# Simulation models of hard macros a block instantiates, read by lint and elab after its sources
+# (the layout flow takes the kit's views instead).
+shaper_MODELS :=
+readout_MODELS := tests/common/sram_1rw1r_32_256_8_sky130.sv
+trapezoid_MODELS := tests/common/sram_1rw1r_32_256_8_sky130.sv
+cfd_MODELS :=
 
 # The RTL folder compiled; a copy of rtl/ with a planted fault can be put in its place.
 RTL_DIR ?= rtl
@@ -36,9 +46,17 @@ REDUCED_GENERICS := $(shaper_REDUCED)
 
 SV_FILES = $(shell find rtl tests formal -name '*.sv' -o -name '*.svh' | sort)
 
+# Verilator's C++ builds go through ccache where it is installed: every bench compiles the same
+# Verilator runtime, which is then compiled once. One cache for the whole run, under BUILD.
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+
 # Bench build and run flags shared by every Verilator bench: assertions on, random initial state.
+# Warnings do not stop a bench build (lint is where they count), but an elaboration-time $error
+# of an illegal parameter set does.
 BENCH_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique \
-                -Wno-fatal -j $(JOBS) --build-jobs $(JOBS) -CFLAGS -O1 $(BENCH_EXTRA_VFLAGS)
+                -Wno-fatal -Werror-USERERROR -j $(JOBS) --build-jobs $(JOBS) -CFLAGS -O1 \
+                $(BENCH_EXTRA_VFLAGS)
 BENCH_RUNFLAGS := +verilator+rand+reset+2 $(BENCH_EXTRA_RUNFLAGS)
 
 require = command -v $(1) >/dev/null || { echo "error: $(1) not found on PATH" >&2; exit 1; }
@@ -60,13 +78,13 @@ lint: lint-verilator lint-slang lint-format
 $(addprefix lint-block-,$(BLOCKS)): lint-block-%:
 	@$(call require,$(VERILATOR))
 	@$(call require,$(SLANG))
-	$(VERILATOR) --lint-only -Wall $(call block_vlt,$*) $(call block_src,$*) \
+	$(VERILATOR) --lint-only -Wall $(call block_vlt,$*) $(call block_src,$*) $($*_MODELS) \
 	  --top-module $(call block_top,$*)
-	$(VERILATOR) --lint-only -Wall $(call block_vlt,$*) $(call block_src,$*) \
+	$(VERILATOR) --lint-only -Wall $(call block_vlt,$*) $(call block_src,$*) $($*_MODELS) \
 	  --top-module $(call block_top,$*) $(addprefix -G,$($*_REDUCED))
-	$(SLANG) --top $(call block_top,$*) -Wextra -Werror $(call block_src,$*)
+	$(SLANG) --top $(call block_top,$*) -Wextra -Werror $(call block_src,$*) $($*_MODELS)
 	$(SLANG) --top $(call block_top,$*) -Wextra -Werror $(addprefix -G,$($*_REDUCED)) \
-	  $(call block_src,$*)
+	  $(call block_src,$*) $($*_MODELS)
 
 lint-verilator lint-slang: $(addprefix lint-block-,$(BLOCKS))
 
@@ -91,8 +109,25 @@ done; \
 echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 endef
 
+# The blocks' bench lists run side by side, each block's benches one after another (a block's
+# benches share its vector files); each block's output is kept in a log and printed whole, in
+# block order, then the count over all benches.
+TEST_LOGS := $(BUILD)/test-logs
 test:
-	@$(call run_benches,$(TESTS))
+	@rm -rf $(TEST_LOGS) && mkdir -p $(TEST_LOGS)
+	@for block in $(BLOCKS); do \
+	  { $(MAKE) --no-print-directory test-block-$$block > $(TEST_LOGS)/$$block.log 2>&1; \
+	    echo $$? > $(TEST_LOGS)/$$block.rc; } & \
+	done; wait
+	@pass=0; fail=0; for block in $(BLOCKS); do \
+	  echo "== $$block"; cat $(TEST_LOGS)/$$block.log; \
+	  [ -f $(TEST_LOGS)/$$block.rc ] || { echo "test: $$block left no exit status"; exit 1; }; \
+	  counts=$$(tail -1 $(TEST_LOGS)/$$block.log | sed -n 's/^\([0-9]*\) passed, \([0-9]*\) failed$$/\1 \2/p'); \
+	  [ -n "$$counts" ] || { echo "test: no count line from $$block"; counts="0 1"; }; \
+	  set -- $$counts; pass=$$((pass + $$1)); fail=$$((fail + $$2)); \
+	  [ "$$(cat $(TEST_LOGS)/$$block.rc)" -eq 0 ] || [ $$2 -gt 0 ] || fail=$$((fail + 1)); \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 $(addprefix test-block-,$(BLOCKS)): test-block-%:
 	@$(call run_benches,$($*_TESTS))
@@ -107,9 +142,9 @@ $(addprefix elab-block-,$(BLOCKS)): elab-block-%:
 	@$(call require,$(YOSYS))
 	@mkdir -p $(BUILD)/elab
 	$(YOSYS) -q -l $(BUILD)/elab/$*_default.log \
-	  -p "read_slang --top $(call block_top,$*) $(call block_src,$*); $(call elab_checks,$(call block_top,$*))"
+	  -p "read_slang --top $(call block_top,$*) $(call block_src,$*) $($*_MODELS); $(call elab_checks,$(call block_top,$*))"
 	$(YOSYS) -q -l $(BUILD)/elab/$*_reduced.log \
-	  -p "read_slang --top $(call block_top,$*) $(addprefix -G ,$($*_REDUCED)) $(call block_src,$*); $(call elab_checks,$(call block_top,$*))"
+	  -p "read_slang --top $(call block_top,$*) $(addprefix -G ,$($*_REDUCED)) $(call block_src,$*) $($*_MODELS); $(call elab_checks,$(call block_top,$*))"
 	@echo "elab $*: default and reduced parameter sets clean"
 
 elab: $(addprefix elab-block-,$(BLOCKS))
@@ -122,6 +157,6 @@ include tests/coverage.mk
 # Proofs and mutants; and, outside the per-landing CI, synthesis, layout and gate-level runs.
 .PHONY: formal mutants synth pnr gatelevel
 include formal/formal.mk
-include tests/shaper/mutants/mutants.mk
+include tests/mutants/mutants.mk
 include flow/flow.mk
 include flow/gatelevel.mk

@@ -1,9 +1,13 @@
 #!/usr/bin/env bash
-# Lists the run-time statement lines of the RTL, splits them into control and datapath, and draws
-# 15 of each with a fixed seed. Run once; tests/shaper/mutants/mutants.tsv was built on its output.
+# Lists the run-time statement lines of a block's RTL (the files of rtl/opah_<block>.f), splits
+# them into control and datapath, and draws 15 of each with a fixed seed text. Run once per block;
+# tests/<block>/mutants/mutants.tsv is built on its output and names the seed text.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
-SEED_TEXT="${SEED_TEXT:-opah-shaper mutants 2026-12-18}"
+usage() { echo "usage: $0 BLOCK list | $0 BLOCK draw 'SEED TEXT'" >&2; exit 2; }
+BLOCK=${1:-}
+[ -f "rtl/opah_$BLOCK.f" ] || usage
+SEED_TEXT=${3:-}
 PICKS=15
 
 # Candidates: assign statements, non-blocking and blocking assignments, and procedural if /
@@ -19,7 +23,8 @@ CONTROL_RE='valid|swap|ovr|sat|busy|error|accept|take|load|commit|refused|bad|co
 CONTROL_RE+='|armed|fire|rearm|update|clamp|pulse|sticky|meta|rst_sync|negative'
 DATAPATH_RE='data|_sample_|level|shadow|chain'
 list_candidates() {
-  for file in rtl/*.sv; do
+  # In name order, as the shaper's draw listed rtl/*.sv: the order of the lines decides the draw.
+  for file in $(sed 's|^|rtl/|' "rtl/opah_$BLOCK.f" | LC_ALL=C sort); do
     awk -v file="$file" -v control_re="$CONTROL_RE" -v datapath_re="$DATAPATH_RE" '
       /^[[:space:]]*function[[:space:]]/ { in_function = 1 }
       /^[[:space:]]*endfunction/ { in_function = 0; next }
@@ -54,9 +59,10 @@ list_candidates() {
   done
 }
 
-case "${1:-draw}" in
+case "${2:-}" in
   list) list_candidates ;;
   draw)
+    [ -n "$SEED_TEXT" ] || usage
     candidates=$(list_candidates)
     for class in control datapath; do
       count=$(grep -c -P "\t${class}\t" <<<"$candidates")
@@ -65,5 +71,5 @@ case "${1:-draw}" in
         | shuf -n "$PICKS" --random-source=<(yes "$SEED_TEXT")
     done
     ;;
-  *) echo "usage: $0 [list|draw]" >&2; exit 2 ;;
+  *) usage ;;
 esac

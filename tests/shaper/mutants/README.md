@@ -1,66 +1,67 @@
-# Mutants
+# Shaper mutants
 
-`make mutants` plants 30 one-line faults in the RTL, one at a time, each in its own copy of `rtl/`
-under `$(BUILD)/mutants/<id>/rtl`, and runs the bench that must catch it. The faults are deliberate
-test bugs; `rtl/` itself is never changed.
+30 one-line faults planted in the shaper's RTL, one at a time, each in its own copy of `rtl/`
+under `$(BUILD)/mutants/shaper/<id>/rtl`. The faults are deliberate test bugs; `rtl/` itself is
+never changed. The runner, the make targets and the rules that judge a run are shared by every
+block and described in `tests/mutants/README.md`.
 
 | file | what |
 |---|---|
-| `mutants.tsv` | the table: id, file, line, class, old text, new text, the make target that catches it, a note |
-| `draw_lines.sh` | lists the candidate lines, splits them into control and datapath, draws 15 + 15 |
-| `run_mutants.sh` | applies each row to a copy, runs its target, reports killed / equivalent / survived / invalid |
+| `mutants.tsv` | the table: id, file, line, class, old text, new text, test (the make target that catches it in `make mutants`), top (what the top-level bench `test-top` does with it), note |
 | `m25_default.eqy`, `m25_reduced.eqy` | eqy proofs that mutant m25 is equivalent to the unmutated cell |
-| `mutants.mk` | the `mutants` target |
+
+| target | in CI | runs |
+|---|---|---|
+| `make mutants` (or `make mutants-block-shaper`) | yes | each row against the bench in its `test` column, four at once, two Verilator jobs each |
+| `make mutants-top` (or `make mutants-top-block-shaper`) | no | each of the 30 rows against `test-top` (all seven cases at the default set and four at the reduced set, every checker bound), two at once, three Verilator jobs each, checked against the `top` column |
 
 ## How the lines were drawn
 
-`draw_lines.sh` was run once on the RTL of 2026-12-18 with the seed text
-`opah-shaper mutants 2026-12-18` (`shuf --random-source`). Candidates are the run-time statement
-lines of `rtl/*.sv`: assign statements, blocking and non-blocking assignments, and procedural
-if / else-if conditions. Comments, declarations, ports, `end`, constant functions, generate
-conditions, enum members, the `if (!rst_n)` reset branch and the `unused_*` lint sinks are left out.
-Every line of the arithmetic leaves (`opah_booth_pp`, `opah_csa_3to2`, `opah_csa_tree`) is
-datapath; elsewhere a condition, or an assignment to a flag, enable, counter or state bit, is
-control, and an assignment carrying a sample, coefficient, level or sum is datapath. That gave 89
-control and 89 datapath candidates, of which 15 each were drawn. The fault on each drawn line is a
-plausible one-line bug for it: wrong operator, operand, bit, constant, enable or reset value.
-
-The table is the record of that draw. If the RTL changes, `run_mutants.sh` reports a row whose old
-text is no longer on its line as a mismatch, and the target fails until the table is redrawn.
-
-## How a row is judged
-
-- **killed**: the target failed at run time: a `$fatal` on a mismatch or on the cycle watchdog, an
-  assertion of a bound checker, or a failed measurement.
-- **equivalent**: the row's eqy proofs (`<id>_*.eqy`) show the mutant equal to the unmutated unit.
-- **survived**: the target passed on the mutant; the run fails.
-- **invalid**: a build error, a time-out (15 minutes per run by default), or a failure with none of
-  the run-time signs above; the run fails. A build error or a time-out is never a kill.
-
-Before the mutants, every target in the table runs once on the unmutated `rtl/`; a target that
-fails there cannot kill anything, and the run fails. The model's vectors are generated once into
-`$(BUILD)/mutants/vectors*` and shared, as they do not depend on the RTL. Mutants run four at a
-time with two make jobs each (`MUTANT_PARALLEL`, `MUTANT_MAKE_JOBS`, `MUTANT_TIMEOUT` change that).
-`make mutants` needs Verilator, Python, Yosys and eqy on PATH.
+`tests/mutants/draw_lines.sh shaper draw 'opah-shaper mutants 2026-12-18'` was run once on the RTL
+of 2026-12-18 (then as a shaper-only script listing `rtl/*.sv`; the block-generic script lists the
+files of `rtl/opah_shaper.f` in name order and draws the same 30 lines). That gave 89 control and
+89 datapath candidates, of which 15 each were drawn. The fault on each drawn line is a plausible
+one-line bug for it: wrong operator, operand, bit, constant, enable or reset value. If the RTL
+changes, a row whose old text is no longer on its line is reported as a mismatch, and both targets
+fail until the table is redrawn.
 
 ## Results as last run
 
-`make mutants` on 2026-12-18, 8 cores: 13 minutes on an otherwise idle machine, 22 minutes with
-other builds sharing it (same results both times):
+`make mutants BUILD=build/s3` on 2026-12-19, 8 cores shared with a layout run and other builds
+(load average 20 to 26): 15 min 58 s for the five baselines and the 30 mutants (36 s to 3 min 35 s
+per mutant).
 
 | result | count | rows |
 |---|---|---|
-| killed | 29 | all but m25: test-biquad 10, test-stages 8, test-arith 7, test-loader 2, test-disc 2; m16 and m28 by a bound checker's assertion, the rest by the bench's own comparison |
+| killed | 29 | all but m25: test-biquad 10, test-stages 8, test-arith 7, test-loader 2, test-disc 2 |
 | equivalent | 1 | m25 |
 | survived | 0 | |
 | invalid | 0 | |
 
-`30 passed, 0 failed`. No row is waived.
+No row is waived. readout, trapezoid and cfd are reported as not run: they have no table yet.
+
+`make mutants-top BUILD=build/s3` on 2026-12-19, same machine and load, JOBS=3, two mutants at
+once: 34 min 12 s for the baseline and the 30 mutants (1 min 19 s to 2 min 52 s per mutant; the
+unmutated `test-top` alone takes 36 s on this machine when it is less loaded). A first run, when
+assertions still stopped the simulation, took 32 min 20 s.
+
+| top column | count | rows |
+|---|---|---|
+| killed | 28 | every row but m21 and m25, each by a pin mismatch against the model's vectors; the first pin to differ: out_data 11, sat_sticky 5, out_valid 4, coef_busy 2, trig_pulse 2, out_ovr, out_sat, coef_error and coef_sdo 1 each |
+| no pin | 2 | m21, m25: the faulted branch is never elaborated in the block (the reason is in the table); neither the pins nor any bound checker react |
+
+Every mutant that can reach a pin is killed by the top bench's own comparison of the pins, so no
+top-level case or check was added. With assertions stopping the simulation (as in `make test`),
+21 of the 28 are stopped first by a bound checker's assertion (biquad checker 16, reset
+synchronizer checker 2, shaper checker, output stage checker and discriminator checker 1 each),
+the other 7 by the scoreboard; `make mutants-top` lets the cases run on so that the pins decide.
 
 m25 (`opah_csa_3to2.sv` line 17) plants a carry in the WIDTH 1 branch of the 3:2 cell. The block
 builds the cell only inside `opah_csa_tree`, at WIDTH = ACC_W, which is at least 11 at any legal
 parameter set, so that branch is never elaborated in the block. eqy proves the faulted and the
 unmutated cell equal at WIDTH 57 (the default ACC_W) and 26 (the reduced ACC_W); the same proof at
 WIDTH 1, where the fault is live, reports the cell not equivalent (run once, outside
-`make mutants`), so the proof is not vacuous. No bench builds the cell at
-WIDTH 1, which the specification does not describe on its own.
+`make mutants`), so the proof is not vacuous. No bench builds the cell at WIDTH 1, which the
+specification does not describe on its own. m21 (`opah_csa_tree.sv` line 82) is in the branch for
+a tree of one or two rows, which only the arithmetic bench's standalone trees have: `test-arith`
+kills it, and no pin of the block can show it.
