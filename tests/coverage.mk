@@ -21,9 +21,10 @@ VERILATOR_COVERAGE ?= verilator_coverage
 COV_TARGET := 90
 # Per instance, so every section of a cascade keeps its own counts of the same cover property.
 COV_VFLAGS := --coverage-line --coverage-user --coverage-per-instance
-# Toggle points on every signal up to this width; a wider flop would have none and fails the check
-# that every flop bit has its toggle points.
-COV_TOGGLE_VFLAGS := --coverage-toggle --coverage-max-width 1024
+# Toggle points on every signal up to this width, an unpacked array counted whole (the readout's
+# descriptor FIFO, 16 entries of 80 bits, is 1280); a wider flop would have none and fails the
+# check that every flop bit has its toggle points.
+COV_TOGGLE_VFLAGS := --coverage-toggle --coverage-max-width 2048
 # Make jobs of each of the two bench groups; every Verilator build also runs $(JOBS) jobs.
 COV_JOBS := 4
 # The makefile that included this one, so the bench runs see the same targets.
@@ -45,6 +46,9 @@ cov_unset = $(strip $(foreach var,$(COV_BLOCK_VARS),$(if $(strip $($(1)_$(var)))
 # Verilator flags of block $(1)'s two bench groups.
 cov_rtl_vflags = $(COV_VFLAGS) $(COV_TOGGLE_VFLAGS) $($(1)_COV_PLAN_SRC)
 cov_unit_vflags = $(COV_VFLAGS)
+# The hard macros of block $(1): its simulation models, one module per file named as the module.
+# The flop list reads them as black boxes: a macro's own registers are not the block's flops.
+cov_macros = $(basename $(notdir $($(1)_MODELS)))
 # The data files of block $(1)'s toggle runs.
 cov_toggle_dats = $(patsubst %,$(call cov_dir,$(1))/dat/%.dat,$($(1)_COV_TOGGLE_RUNS))
 
@@ -57,10 +61,10 @@ cov_toggle_dats = $(patsubst %,$(call cov_dir,$(1))/dat/%.dat,$($(1)_COV_TOGGLE_
 # Flop bits: the Q outputs of every flop cell of the elaborated, flattened block at its default
 # parameters, named by instance path and the signal the always_ff assigns; a Verilator toggle
 # point of the block top's instance belongs to a flop when its instance path and signal name, less
-# its bit index and any struct member, is that name, and every flop must have exactly one point
-# pair per bit. Verilator counts toggles from a zero shadow copy, so the random start state and the
-# first reset can add one rise and one fall that the design never made: a bit counts as toggled
-# when one run shows it rising at least twice and falling at least twice.
+# its bit index and any struct member or array index, is that name, and every flop must have
+# exactly one point pair per bit. Verilator counts toggles from a zero shadow copy, so the random
+# start state and the first reset can add one rise and one fall that the design never made: a bit
+# counts as toggled when one run shows it rising at least twice and falling at least twice.
 define COV_REPORT_AWK
 function percent(hit, total) { return total ? 100.0 * hit / total : 0 }
 function figure(hit, total) {
@@ -90,7 +94,11 @@ function parse_point(line,    body, nattr, i, cut) {
 function flop_of(name,    base) {
   if (name in flop_cache) return flop_cache[name]
   base = name; sub(/\[[0-9]+\]$$/, "", base)
-  while (!(base in flop_bits) && match(base, /\.[^.]*$$/)) base = substr(base, 1, RSTART - 1)
+  # An array element's index or a struct member: Yosys names the whole array or struct one flop.
+  while (!(base in flop_bits)) {
+    if (match(base, /\[[0-9]+\]$$/) || match(base, /\.[^.]*$$/)) base = substr(base, 1, RSTART - 1)
+    else break
+  }
   flop_cache[name] = (base in flop_bits) ? base : ""
   return flop_cache[name]
 }
@@ -428,7 +436,9 @@ $(addprefix coverage-report-block-,$(BLOCKS)): coverage-report-block-%:
 	@echo "coverage $*: $(words $($*_COV_RUNS)) runs merged; annotated sources in" \
 	  "$(call cov_dir,$*)/annotated"
 	@$(YOSYS) -q -l $(call cov_dir,$*)/flops.log -p "read_slang --top $(call block_top,$*) \
-	  $(addprefix rtl/,$(shell cat $(call block_f,$*))); hierarchy -check -top $(call block_top,$*); \
+	  $(addprefix --blackboxed-module ,$(call cov_macros,$*)) \
+	  $(addprefix rtl/,$(shell cat $(call block_f,$*))) $($*_MODELS); \
+	  hierarchy -check -top $(call block_top,$*); \
 	  proc; flatten; tee -q -o $(call cov_dir,$*)/flops.il dump t:\$$*dff* t:\$$mem*"
 	@awk -v exclusions=$($*_COV_EXCLUSIONS) -v info=$(call cov_dir,$*)/merged.info \
 	  -v flops=$(call cov_dir,$*)/flops.il -v target=$(COV_TARGET) -v block=$* \
