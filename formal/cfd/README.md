@@ -57,9 +57,11 @@ proofs pass but leave most planted faults UNKNOWN instead of FAIL.
 
 None. Tried and left out (none of them is needed for the lists above):
 
-- divider at C_W 13, FINE_W 10 and at C_W 25, FINE_W 10 pins only (restoring reference, no
-  lemmas): k-induction at depth 12 did not finish in 600 s with yices, nor at C_W 25 with
-  bitwuzla; the staged tasks prove the same widths in seconds.
+- divider at C_W 13, FINE_W 10 and at C_W 25, FINE_W 10, pins only (no lemmas): with the
+  restoring reference, k-induction at depth 12 did not finish in 600 s (yices at C_W 13,
+  bitwuzla at C_W 25; yices at C_W 25 was stopped after 4 minutes); with the `/` reference,
+  bitwuzla at depth 13 did not finish in 1,500 s at either width. The staged tasks prove both
+  widths in seconds.
 - divider.c13f4 by abc pdr: stopped after 5 minutes without a result.
 - event by abc pdr at TIME_W 48: no result in 600 s; at TIME_W 8 it proves in about 25 s
   (event.time8_pdr), and event.reduced covers TIME_W 48 by k-induction with lemmas.
