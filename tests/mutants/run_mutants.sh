@@ -22,7 +22,6 @@ MAKE_JOBS="${MUTANT_MAKE_JOBS:-2}"
 RUN_TIMEOUT="${MUTANT_TIMEOUT:-900}"
 MAX_WAIVED=2
 ROWS_WANTED=30
-export TMPDIR=/tmp
 
 # Internal entry points, one per parallel job: --one BLOCK ID and --baseline BLOCK TARGET.
 MODE=all

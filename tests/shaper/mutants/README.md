@@ -27,9 +27,12 @@ fail until the table is redrawn.
 
 ## Results as last run
 
-`make mutants BUILD=build/s3` on 2026-12-19, 8 cores shared with a layout run and other builds
-(load average 20 to 26): 15 min 58 s for the five baselines and the 30 mutants (36 s to 3 min 35 s
-per mutant).
+All runs on 2026-12-19, 8 cores shared with a layout run and other builds (load average 11 to
+30), with the Verilator builds going through ccache (one cache per `BUILD`; most of a mutant's
+generated C++ is the same as its neighbours'). `make mutants BUILD=build/s3/cold`, right after
+`make mutants-top` in the same fresh `BUILD`: 2 min 55 s for the five baselines and the 30
+mutants (7 s to 36 s per mutant). Two earlier runs without ccache, at load 20 to 26, took 15 min
+58 s and 17 min 34 s, with the same results:
 
 | result | count | rows |
 |---|---|---|
@@ -40,10 +43,12 @@ per mutant).
 
 No row is waived. readout, trapezoid and cfd are reported as not run: they have no table yet.
 
-`make mutants-top BUILD=build/s3` on 2026-12-19, same machine and load, JOBS=3, two mutants at
-once: 34 min 12 s for the baseline and the 30 mutants (1 min 19 s to 2 min 52 s per mutant; the
-unmutated `test-top` alone takes 36 s on this machine when it is less loaded). A first run, when
-assertions still stopped the simulation, took 32 min 20 s.
+`make mutants-top BUILD=build/s3/cold`, JOBS=3, two mutants at once, from an empty cache:
+10 min 16 s for the baseline and the 30 mutants (22 s to 53 s per mutant; the unmutated
+`test-top` alone took 36 s without ccache). Runs without ccache took 32 min 20 s (assertions
+still stopping the simulation) and 34 min 12 s (same results as below); one run took 27 min 21 s
+and failed, as it must, when the builds of m29 and m30 were ended by a SIGTERM from outside the
+run (reported invalid, never killed; both were killed when run again alone). The results:
 
 | top column | count | rows |
 |---|---|---|
@@ -51,10 +56,12 @@ assertions still stopped the simulation, took 32 min 20 s.
 | no pin | 2 | m21, m25: the faulted branch is never elaborated in the block (the reason is in the table); neither the pins nor any bound checker react |
 
 Every mutant that can reach a pin is killed by the top bench's own comparison of the pins, so no
-top-level case or check was added. With assertions stopping the simulation (as in `make test`),
-21 of the 28 are stopped first by a bound checker's assertion (biquad checker 16, reset
-synchronizer checker 2, shaper checker, output stage checker and discriminator checker 1 each),
-the other 7 by the scoreboard; `make mutants-top` lets the cases run on so that the pins decide.
+top-level case or check was added: the scoreboard compares all nine outputs in every cycle,
+out_data included while out_valid is low. With assertions stopping the simulation (as in
+`make test`), 21 of the 28 are stopped first by a bound checker's assertion (biquad checker 16,
+reset synchronizer checker 2, shaper checker, output stage checker and discriminator checker 1
+each), the other 7 by the scoreboard; `make mutants-top` lets the cases run on so that the pins
+decide.
 
 m25 (`opah_csa_3to2.sv` line 17) plants a carry in the WIDTH 1 branch of the 3:2 cell. The block
 builds the cell only inside `opah_csa_tree`, at WIDTH = ACC_W, which is at least 11 at any legal
