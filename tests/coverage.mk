@@ -15,6 +15,10 @@
 #   <b>_COV_TOGGLE_RUNS   the runs of the block top at its default parameters, whose toggles count
 #   <b>_COV_PLAN_POINTS   name:scope:cover-property of every cover point of the test plan
 #   <b>_COV_EXCLUSIONS    the exclusions file, every exclusion with its reason
+#   <b>_COV_TOGGLE_KNOWN_ISSUE  only for a block whose flop-bit toggles are below target and listed
+#                         in the README's known issues: the reason, printed; lines, branches and
+#                         cover points still fail as usual, and meeting the target fails until
+#                         the line is removed
 COV_BUILD := $(BUILD)/coverage
 VERILATOR_COVERAGE ?= verilator_coverage
 # In percent: the specification's figure for lines and branches, and the one for flop bits.
@@ -348,7 +352,13 @@ END {
   if (!nflop || !all_toggles) { print "coverage: no flop bits or no toggle points read"; bad = 1 }
   if (line_pct < target) { printf "coverage: lines below %d%%\n", target; bad = 1 }
   if (branch_pct < target) { printf "coverage: branches below %d%%\n", target; bad = 1 }
-  if (toggle_pct < target) { printf "coverage: flop bit toggles below %d%%\n", target; bad = 1 }
+  if (toggle_pct < target && toggle_known != "") {
+    printf "coverage: flop bit toggles below %d%%, a known issue of the block (README.md): %s\n",
+      target, toggle_known
+  } else if (toggle_pct < target) { printf "coverage: flop bit toggles below %d%%\n", target; bad = 1 }
+  if (toggle_pct >= target && toggle_known != "") {
+    print "coverage: toggles meet the target but the block lists them as a known issue"; bad = 1
+  }
   if (plan_hit < nplan) { print "coverage: a cover point of the test plan was never hit"; bad = 1 }
   exit bad
 }
@@ -442,6 +452,7 @@ $(addprefix coverage-report-block-,$(BLOCKS)): coverage-report-block-%:
 	  proc; flatten; tee -q -o $(call cov_dir,$*)/flops.il dump t:\$$*dff* t:\$$mem*"
 	@awk -v exclusions=$($*_COV_EXCLUSIONS) -v info=$(call cov_dir,$*)/merged.info \
 	  -v flops=$(call cov_dir,$*)/flops.il -v target=$(COV_TARGET) -v block=$* \
+	  -v toggle_known="$($*_COV_TOGGLE_KNOWN_ISSUE)" \
 	  -v top=$(call block_top,$*) -v plan="$($*_COV_PLAN_POINTS)" \
 	  -v toggle_runs="$(call cov_toggle_dats,$*)" \
 	  "$$COV_REPORT_AWK" $($*_COV_EXCLUSIONS) $(addprefix rtl/,$(shell cat $(call block_f,$*))) \

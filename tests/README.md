@@ -1,17 +1,23 @@
 # Tests
 
-Everything here checks the RTL against doc/shaper.rst. Expected values come from the reference model
-in `model/` (Python integers, written from the specification) or from SciPy's float64 `sosfilt`;
-never from the design.
+Everything here checks the RTL against the blocks' specifications (`doc/<block>.rst`). Expected
+values come from each block's reference model (Python integers, written from the specification
+by someone other than the designer) or from an independent float64 reference; never from the
+design.
 
 | folder | what |
 |---|---|
-| `model/` | reference model `opah_model.py`, accuracy reference `reference.py`, the model's own checks |
-| `cases/` | the project's own case definitions: coefficient sets, stimulus recipes, fixed seeds |
+| `<block>/model/` | the block's reference model, its own checks (a second reading of the specification) and the vector generator; for the companion blocks, `README.md` there gives the model interface and the vector fields |
+| `<block>/cases/` | the project's own case definitions: stimulus recipes, settings, fixed seeds |
+| `<block>/checkers/` | checker modules with concurrent SVA and cover properties, bound to the units by `bind` |
+| `<block>/unit/<name>/` | a unit bench: `bench.mk`, the SystemVerilog bench, its vector generator if any |
+| `<block>/top/` | the block's top-level bench |
+| `<block>/block.mk` | the block's bench list (`<block>_TESTS`) and includes |
+| `<block>/coverage.mk`, `<block>/coverage_exclusions.txt` | the block's lists for `make coverage` |
+| `shaper/mutants/`, `shaper/gate/` | the shaper's mutant table and gate-level benches |
+| `mutants/` | the block-generic mutant runner (`README.md` there) |
+| `common/` | bench packages shared by blocks, and the project's simulation model of the SRAM macro |
 | `fixtures/` | files from elsewhere (none so far) |
-| `checkers/` | checker modules with concurrent SVA, bound to the units by `bind` |
-| `unit/<name>/` | a unit bench: `bench.mk`, the SystemVerilog bench, its vector generator if any |
-| `top/` | the top-level bench of `opah_shaper` |
 
 ## Conventions
 
@@ -23,9 +29,9 @@ never from the design.
 - Generated vectors go to `$(BUILD)`, never into the repository, unless committed with their
   generator and saying so in their header.
 
-## Model interface
+## The shaper's model interface
 
-`model/opah_model.py`:
+`shaper/model/opah_model.py`:
 
 - `Params(data_w=16, coef_w=27, coef_frac=24, sections=3, guard_w=12)` with the derived constants
   `sample_w`, `latency`, `frame_bits`, `acc_w`, `y_min`, `y_max`.
@@ -41,11 +47,13 @@ never from the design.
   outputs after the edge that starts the cycle; reset values while rst_n is low).
 - `frame_bits(params, coefsets) -> list[int]`: the serial frame in send order.
 
-`model/reference.py`: `sosfilt_reference(params, coefsets, samples)` (float64 `sosfilt`, quantized
+`shaper/model/reference.py`: `sosfilt_reference(params, coefsets, samples)` (float64 `sosfilt`, quantized
 coefficients c / 2^COEF_FRAC, zero initial state), `quantize_sos(params, sos)`, and
 `error_bound(params, coefsets)` (the specification's worst-case internal error, in output LSB).
 
-## Top-level vector format
+## The shaper's top-level vector format
+
+The companion blocks follow the same conventions; their field lists are in `<block>/model/README.md`.
 
 One text file per case, `<case>.vec`. Lines starting with `#` are comments (the first names the
 generator). Each other line is one clock cycle: 21 hexadecimal fields separated by one space,
