@@ -574,7 +574,9 @@ exact count on a frame marked bad. The cover properties in ``tests/shaper/checke
 
 Mutants (``make mutants``, table in ``tests/shaper/mutants``): 30 one-line faults on lines drawn once
 with a fixed seed, half in control logic, each applied to a copy of the RTL and run against the
-bench that must catch it; a survivor gets a new test or an equivalence proof.
+bench that must catch it; a survivor gets a new test or an equivalence proof. ``make
+mutants-top`` (outside CI) runs every row against the top-level bench alone as well and checks
+the table's column that says whether a pin shows it.
 
 Formal (``formal/shaper/``, SymbiYosys, complete proofs): out_valid follows adc_valid by exactly
 LATENCY; a coefficient set never changes mid-sample (epoch tracking); saturation never wraps; the

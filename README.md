@@ -1,26 +1,41 @@
 # opah-shaper
 
-A sixth-order IIR pulse shaper for a detector front-end ASIC (sky130hd, one 25 MHz clock), in
-hand-written synthesizable SystemVerilog. One 16-bit ADC sample per clock runs through three
-cascaded direct-form-I biquads, each closing its feedback sum in one cycle with a written-out
-radix-4 Booth and carry-save datapath, and leaves with a one-clock threshold trigger 5 clocks
-later. Coefficients (Q2.24) arrive on a three-pin serial loader and swap in whole between samples.
+Signal-processing blocks for one channel of a detector front-end ASIC (sky130hd, one 25 MHz
+clock), in hand-written synthesizable SystemVerilog. Each block is a block of its own: its own
+top, file list, specification, reference model, benches, checkers, proofs and flow settings, and
+it is usable without the others. No block has a register bus: settings are static pins, captured
+at reset release and on flush.
 
-The contract is the specification, `doc/shaper.rst`: ports, formats, pipeline, loader and swap,
-discriminator, events, and the verification plan.
+| block | top | specification | what it does |
+|---|---|---|---|
+| shaper | `opah_shaper` | `doc/shaper.rst` | sixth-order IIR pulse shaper: three direct-form-I biquads, each closing its feedback sum in one cycle with a written-out radix-4 Booth and carry-save datapath; one sample per clock, 5 clocks from ADC sample to output and threshold trigger; Q2.24 coefficients on a three-pin serial loader, swapped in whole between samples |
+| readout | `opah_readout` | `doc/readout.rst` | zero-suppressing readout buffer: keeps PRE samples before and POST after each trigger in a ring of SRAM macro tiles, extends the window on retriggers up to MAX_EVENT, drops whole events when the host reads too slowly, and streams each event (header, 48-bit stamp, samples two a word) over a back-pressured 32-bit interface |
+| trapezoid | `opah_trapezoid` | `doc/trapezoid.rst` | trapezoidal energy filter with pole-zero correction (recursive form after Jordanov and Knoll), exact modular accumulators, output scaling with saturation, and the energy taken at a programmable peaking delay after each trigger |
+| cfd | `opah_cfd` | `doc/cfd.rst` | constant-fraction timing discriminator: c(n) = f x(n) - x(n-D), arming, crossing and window, and the sub-sample time from a pipelined non-restoring divider that takes a new crossing every clock |
+
+Not built yet: the pile-up rejector and the baseline restorer.
+
+Shared units, listed in the file list of every block that uses them: `opah_reset_sync`,
+`opah_sticky`, `opah_sat_counter`, `opah_timebase`, `opah_booth_pp`, `opah_csa_3to2`,
+`opah_csa_tree` (with the Booth sign constant in `opah_pkg`), and the RAM wrapper
+`opah_ram_1r1w` with its two implementations, `opah_ram_flop_array` (up to 4,096 bits) and
+`opah_ram_sky130_tiles` (tiles of the kit's `sram_1rw1r_32_256_8_sky130`).
+
+## Layout of the repository
 
 | folder | contents |
 |---|---|
-| `rtl/` | the design, one module per file; `opah_shaper.f` is the file list every tool reads, `opah_shaper.vlt` the Verilator waiver file (no waivers) |
-| `doc/` | the specification (reStructuredText) |
-| `tests/` | reference model, cases, checkers, unit and top-level benches, coverage, mutants, gate-level benches (see `tests/README.md`) |
-| `formal/` | SymbiYosys proofs (see `formal/README.md`) |
-| `flow/` | OpenROAD flow settings, constraints, report script (see `flow/README.md`) |
+| `rtl/` | the design, one module per file; `opah_<block>.f` is the file list every tool reads for a block (package first), `opah_<block>.vlt` its Verilator waiver file (every waiver with its reason) |
+| `doc/` | one specification per block (reStructuredText): the contract |
+| `tests/` | `tests/<block>/`: reference model, cases, checkers, unit and top-level benches, coverage lists, the shaper's mutant table and gate-level benches; `tests/common/`: bench code shared by blocks and the project's own model of the SRAM macro; `tests/mutants/`: the mutant runner (see `tests/README.md`) |
+| `formal/` | `formal/<block>/`: SymbiYosys proofs with a README each |
+| `flow/` | `flow/<block>/`: OpenROAD flow settings and constraints; shared settings, the report script and the SRAM macro preparation (see `flow/README.md`) |
 
 ## Build and test
 
-Tools: Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys with yices and
-bitwuzla, eqy, Python 3.11 with NumPy and SciPy (`pip install -r tests/requirements.txt`).
+Tools: Verilator 5.052, slang, Verible, Yosys 0.69 with read_slang, SymbiYosys with yices,
+bitwuzla and abc, eqy, Python 3.11 with NumPy and SciPy (`pip install -r tests/requirements.txt`);
+ccache is used for the benches' C++ builds where it is installed.
 
 The test command, which CI (`.ci/run`) runs:
 
@@ -28,61 +43,170 @@ The test command, which CI (`.ci/run`) runs:
 make lint test elab formal coverage mutants
 ```
 
-- `make lint`: Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on the RTL at the
-  default and a reduced parameter set, and the Verible format check on every SystemVerilog file.
-- `make test`: the model's checks, the unit benches (arith, biquad, loader, disc, stages) and the
-  top-level bench, all with assertions on and from random initial state, ending with a
-  `N passed, N failed` line.
-- `make elab`: Yosys reads the whole design at both parameter sets and fails on a latch, a
+Every target covers every block of `BLOCKS` in the Makefile; `make lint-block-<b>`,
+`make test-block-<b>`, `make elab-block-<b>`, `make coverage-block-<b>` and
+`make mutants-block-<b>` run one block, `make test-<bench>` one bench and
+`make formal-run-<b>/<proof>` one proof.
+
+- `make lint`: Verilator `--lint-only -Wall` and slang `-Wextra -Werror` on each block at its
+  default and its reduced parameter set, and the Verible format check on every SystemVerilog file.
+- `make test`: each block's model checks, unit benches and top-level bench, all with assertions
+  on and from random initial state, on fixed seeds; the blocks run side by side, each block's
+  benches in turn, and the run ends with a `N passed, N failed` line.
+- `make elab`: Yosys reads each block at both parameter sets and fails on a latch, a
   combinational loop, an undriven or multiply driven net, or a register initial value.
-- `make formal`: 18 complete SymbiYosys proofs (`make formal-slow` runs 5 more that take minutes
-  each).
-- `make coverage`: line and branch coverage of `rtl/` over every bench and the test plan's cover
-  points; fails below 90 %.
-- `make mutants`: 30 one-line faults from `tests/shaper/mutants/mutants.tsv`, each on a copy of `rtl/`.
+- `make formal`: every block's complete SymbiYosys proofs (`make formal-slow` runs the ones that
+  take minutes each).
+- `make coverage`: line and branch coverage of each block's RTL, toggle coverage of its flop bits
+  and its test plan's cover points; fails below 90 %.
+- `make mutants`: the shaper's 30 one-line faults (`tests/shaper/mutants/mutants.tsv`), each on a
+  copy of `rtl/`; the companion blocks have no mutant table yet and are reported as not run.
 
-Outside CI: `make synth`, `make pnr` (OpenROAD flow, needs `FLOW_HOME` and `PDK_ROOT`) and
-`make gatelevel` (the synthesized netlist in Icarus from unknown values and in Verilator).
+Outside CI: `make synth-<b>` and `make pnr-<b>` (OpenROAD flow, needs `FLOW_HOME` and
+`PDK_ROOT`), `make gatelevel` (the shaper's synthesized netlist in Icarus from unknown values and
+in Verilator) and `make mutants-top` (every shaper mutant against the top-level bench alone).
 
-## Targets
+## Targets and figures
+
+Each figure names the make target that measured it; "last measured" is the run recorded when
+the figure was written here.
+
+### shaper
 
 | target | requirement | last measured | measured by |
 |---|---|---|---|
-| throughput | one sample per clock | 3000 outputs in 3000 cycles, 1.000 samples/clock | `make test` (top bench, throughput case) |
-| latency adc_valid to out_valid and to trig_pulse | no more than 6 clocks | 5 clocks for every sample of every case (the specification's fixed 5) | `make test` (top bench) |
-| accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.515 LSB largest (tone case) | `make test` (top bench, `tests/shaper/top/accuracy.py`) |
-| timing at 25 MHz, slow corner | no negative slack | +18.0 ns worst setup after synthesis; +10.1 ns after global route (layout not completed) | `make synth`; `make pnr` |
-| code coverage of the RTL | 90 % lines and branches | 100 % lines (158/158), 100 % branches (78/78), 16/16 cover points | `make coverage` |
+| throughput | one sample per clock | 3000 outputs in 3000 cycles, 1.000 samples/clock | `make test` (`test-top`, throughput case) |
+| latency adc_valid to out_valid and to trig_pulse | no more than 6 clocks | 5 clocks for every sample of every case (the specification's fixed 5) | `make test` (`test-top`) |
+| accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.515 LSB largest (tone case) | `make test` (`test-top`, `tests/shaper/top/accuracy.py`) |
+| timing at 25 MHz | no negative setup or hold slack at the slow and fast corners | +18.0 ns worst setup after synthesis; layout not completed (Known issues) | `make synth-shaper`; `make pnr-shaper` |
+| code coverage | 90 % lines and branches | 100 % lines (158/158), 100 % branches (78/78), 16/16 cover points | `make coverage` |
+| flop-bit toggle coverage | 90 % | 100 % (1397/1397) | `make coverage` |
+| mutants | 30 one-line faults, each caught | 29 killed at run time, 1 proved equivalent; the top-level bench alone kills 28 | `make mutants`; `make mutants-top` |
+
+### readout
+
+| target | requirement | last measured | measured by |
+|---|---|---|---|
+| input never refused | every valid sample accounted for | every valid sample of every case written, lost to a full ring, flushed or in reset, each count equal to the model's | `make test` (`test-readout-top`) |
+| readout rate, out_ready high | at least two samples a clock on the sample words | 2.000 samples/clock on the sample words of even-length events at both parameter sets; 1.000 sample words/clock over all events (an odd-length event's last word carries one sample) | `make test` (`test-readout-top`) |
+| latency, trigger sample to first word, buffer empty, out_ready high | printed | POST + 4 clocks for every isolated trigger (4 to 771 clocks at the defaults) | `make test` (`test-readout-top`) |
+| stream exact | every event whole, in order, drops counted exactly, no hang under any out_ready pattern | every output every cycle equal to the model's in all 22 cases at both parameter sets; 388 + 478 events read, 257 + 249 dropped, each as the model | `make test` (`test-readout-top`) |
+| timing at 25 MHz | no negative slack | +16.86 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis with the four macros | `make synth-readout` |
+
+### trapezoid
+
+| target | requirement | last measured | measured by |
+|---|---|---|---|
+| throughput | one sample per clock | 1.000 samples/clock | `make test` (`test-trapezoid-top`) |
+| trapezoid latency | fixed, at most 4 clocks | 4 clocks for every sample | `make test` (`test-trapezoid-top`) |
+| energy latency | peaking delay plus a fixed pipeline | peak_delay + 4 clocks for every event without a valid gap | `make test` (`test-trapezoid-top`) |
+| accuracy against the float64 convolution, outside saturation | within 1 LSB | 0.500 LSB, trapezoid and energy, both parameter sets | `make test` (`test-trapezoid-top`) |
+| flat top with matched decay | flat to 1 LSB | span 0 LSB, tail 0 LSB | `make test` (`test-trapezoid-top`, exp_matched) |
+| timing at 25 MHz | no negative slack | +11.84 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis with the two macros | `make synth-trapezoid` |
+
+### cfd
+
+| target | requirement | last measured | measured by |
+|---|---|---|---|
+| throughput | one sample per clock | every sample judged one clock after the last, 71,084 at the defaults | `make test` (`test-cfd-top`) |
+| cfd_trig latency | fixed, at most 3 clocks after the crossing sample | 3 clocks for every crossing | `make test` (`test-cfd-top`) |
+| time-event latency | fixed | 10 clocks after cfd_trig at the defaults (4 at the reduced set) | `make test` (`test-cfd-top`) |
+| fine time against the float64 interpolation of the same samples | within 1 LSB | 0.9987 LSB largest (truncation: never negative) | `make test` (`test-cfd-top`) |
+| amplitude walk, CR-RC^4 pulse, peaking time 8 samples, 1:20 amplitudes, D = 3, f = 0.5 | at most 0.05 sample | 0.00029 sample, both polarities | `make test` (`test-cfd-top`) |
+| timing at 25 MHz | no negative slack | +22.42 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis | `make synth-cfd` |
+
+### Proofs and coverage, every block
+
+| block | proofs in `make formal` (`formal-slow`) | lines | branches | flop-bit toggles | cover points |
+|---|---|---|---|---|---|
+| shaper | 28 (5) | 100 % (158/158) | 100 % (78/78) | 100 % (1397/1397) | 16/16 |
+| readout | 12 (2) | 100 % (399/399) | 100 % (172/172) | 67.3 % (863/1282), below the 90 % target: Known issues | 32/32 |
+| trapezoid | 25 (1) | 100 % (267/267) | 100 % (111/111) | 100.0 % (4553/4554) | 27/27 |
+| cfd | 15 (0) | 100 % (251/251) | 100 % (102/102) | 96.2 % (1498/1557) | 33/33 |
+
+Proofs: `make formal` (each block's `formal/<b>/README.md` gives every proof's parameters,
+engine, time and the planted faults it was shown to catch). Coverage: `make coverage`; targets
+90 % of lines and branches (the requirement for every block) and 90 % of flop-bit toggles (the
+shaper's release requirement, applied to every block); the excluded flop bits, each with its
+reason, are in `tests/<b>/coverage_exclusions.txt` (for readout and cfd: the time base's and
+the stamps' bits 16 to 47, which no bench of sensible length can move).
+
+## Shaper release 1.0
+
+Not released yet. Done for it: the loader's commit check and the discriminator's arming are
+proved (`make formal`, with their SVA twins in the checkers), every mutant also runs against the
+top-level bench alone (`make mutants-top`, a column of the table), and `make coverage` measures
+the flop bits' toggles (100 %). Missing: the completed layout (Known issues).
 
 ## Known issues
 
-- Layout not completed: the one `make pnr` run passed placement, clock tree and global route
-  with no negative slack (+10.1 ns setup at the slow corner, +0.22 ns hold at the fast one) but
-  was stopped in detailed routing with 56,153 router violations after two iterations, so every
-  net routed, no router DRC violation and post-route slack are not shown (`flow/README.md`).
-  Both corners use the kit's nominal RC rules.
+- Shaper layout not completed. The `make pnr-shaper` run of this release attempt (2026-12-19,
+  on a copy of this tree) passed floorplan, placement, clock tree and global route (worst setup
+  +10.1 ns at the slow corner after global route; met1 and met2 at 67 % of their routing
+  resource) and was still in detailed routing, with tens of thousands of router violations in
+  its first iteration, when the work stopped; `flow/shaper/README.md` has its figures. So every
+  net routed, no router DRC violation, post-route slack and the gate-level run on the routed
+  netlist are not shown; the shaper is not released. Both corners use the kit's nominal RC rules.
 - Arithmetic proofs at small widths only: Booth and carry-save against `*` is proved up to 7x7
   in `make formal` (8x8 in `make formal-slow`) and the two-product multiply-add at 4x4; larger
   widths did not finish. At the default widths the datapath is checked by simulation
-  (`test-arith`, `test-biquad`, `test-top`), not proved.
-- The section's full DF-I equation is proved only in pieces (operand and coefficient selection,
-  epoch, round and clamp, pre-term range); the composition over samples is argued, not proved.
-  The loader's count and bad-frame logic and the discriminator's arming are not proved formally
-  (their benches and checkers cover them).
+  (`test-arith`, `test-biquad`, `test-top`), not proved. The trapezoid's pole-zero multiply is
+  checked by simulation (`test-trapezoid-mult`, exhaustive at the reduced widths), not proved.
+- The shaper section's full DF-I equation is proved only in pieces (operand and coefficient
+  selection, epoch, round and clamp, pre-term range); the composition over samples is argued, not
+  proved.
+- The loader's proofs at COEF_W 27 use two lemmas that read `bit_count_q` and `frame_bad_q` by
+  name; no cover task reaches a saturated counter at the default widths (a frame is 405 loads).
 - Line coverage says nothing about continuous assignments: Verilator puts no coverage point on
-  them, so `opah_booth_pp`, `opah_csa_3to2` and `opah_shaper` have none; toggle and expression
-  coverage are not run.
-- The top-level bench pulses the synchronized reset net once before the first clock edge: with
+  them, so `opah_booth_pp`, `opah_csa_3to2` and the block tops have none. Expression coverage is
+  not run; toggle coverage counts flop bits only.
+- The top-level benches pulse the synchronized reset net once before the first clock edge: with
   random initial values a reset that is low from time zero has no falling edge in simulation, so
   edge-triggered flops would keep random values until the first edge.
-- The reference model and its second golden in `tests/shaper/model/check_model.py` come from the same
-  reading of the specification; the RTL benches are the independent check of that reading.
-- The worst-case error bound (`tests/shaper/model/reference.py`) sums the impulse response over 80 time
-  constants and does not bound the tail beyond.
-- The discriminator masks `flush` itself although the output stage already does: the second mask
-  is invisible at the top level (a mutant there would be equivalent).
+- Each block's reference model and its second reading (`tests/<b>/model/check_model.py`) come
+  from one reading of the specification by one author; the RTL benches are the independent check
+  of that reading.
+- The shaper's worst-case error bound (`tests/shaper/model/reference.py`) sums the impulse
+  response over 80 time constants and does not bound the tail beyond.
+- The shaper's discriminator masks `flush` itself although the output stage already does: the
+  second mask is invisible at the top level (a mutant there would be equivalent).
 - The gate-level Verilator run replaces the kit's two flop cells with behavioural models: with
   the kit's own models Verilator 5.052 moved a flop chain two places in one clock (Icarus runs
-  the kit's models as they are).
-- The mutants are all killed by unit benches; they say nothing about the strength of the
-  top-level bench alone. The table is tied to the current RTL line numbers.
+  the kit's models as they are). Gate-level runs exist for the shaper only.
+- The mutant table is tied to the current RTL line numbers. The companion blocks have no mutant
+  table yet: `make mutants` reports them as not run (`MUTANTS_PENDING` in
+  `tests/mutants/mutants.mk`).
+- No layout of the companion blocks: readout, trapezoid and cfd have been synthesized only
+  (`make synth-<b>`); their floorplans are sized from the synthesized area and untried.
+- The SRAM macro is timed with the kit's SS and FF Liberty, which are at 1.8 V and 25 C, not at
+  the standard cells' corners (ss_100C_1v60, ff_n40C_1v95): the nearest the kit has. The kit's
+  LEF of the macro names its layers `m1` .. `m4`; the flow reads a copy with the platform's layer
+  names (`flow/sram_prepare.sh`).
+- The macro is simulated by the project's own model (`tests/common`), written from its
+  documented behaviour; the kit's Verilog model is not run, and there is no gate-level run with
+  macros.
+- Readout: the write-pointer proof is complete at rings of 8 and 16 samples only; at the
+  specification's reduced ring of 64 it gave no answer in 15 minutes. Nothing is proved at the
+  default sizes, where the ring is macro tiles. The window rules beyond the accept rule (end,
+  retrigger, MAX_EVENT cut, flags) are checked by simulation, not proved.
+- Readout: flop-bit toggle coverage is 67.3 %, below the project's 90 %: the cases write too
+  few descriptors of varied content into the descriptor FIFO's upper entries and never count
+  events or drops past 2^5; a long default-set case (several hundred events of random length,
+  FIFO stalls, 2^16 clocks) is not written yet. `make coverage` reports it as this known issue
+  (`readout_COV_TOGGLE_KNOWN_ISSUE`) and still fails the block on lines, branches and cover
+  points.
+- Readout and cfd: the upper bits of the 48-bit time base and of the stamps copied from it
+  never move in simulation (the time base has no preload and 2^32 clocks are out of reach), so
+  the stamp's high word is 0 in every vector; bits 16 to 47 of those registers are excluded from
+  toggle coverage with that reason.
+- Trapezoid: the architecture's note that M = 0 suits step inputs does not hold for this
+  recursion. With M = 0 an impulse gives the trapezoid and a step gives its running sum (an
+  S-shaped rise to A k l); a step wants M towards infinity. The specification says so, the
+  `step_m0` case checks that exact response, and the block has no step mode.
+- Trapezoid: the flat top is flat to 1 LSB only under the conditions the specification states
+  (M rounded to 8 fraction bits leaves an error of about A 2^-9 / max(k, M + 1)); the top bench
+  measures flat-top span and tail, not the deviation from the pulse amplitude, which only the
+  model reports.
+- CFD: the walk target is measured on noiseless pulses only; at the reduced parameter set the
+  walk is printed, not checked. `time_gap` (in_valid low between the two interpolated samples) is
+  an output the specification adds.
