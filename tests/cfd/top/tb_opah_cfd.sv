@@ -14,6 +14,7 @@ module tb_opah_cfd #(
     parameter int MISSED_W   = opah_cfd_pkg::MISSED_W_DEFAULT,
     parameter int TIME_W     = opah_cfd_pkg::TIME_W_DEFAULT
 );
+  import tb_text_pkg::*;
   import tb_opah_cfd_pkg::*;
 
   localparam int DELAY_PIN_W = opah_cfd_pkg::pin_w(DELAY_MAX);

@@ -12,6 +12,7 @@ module tb_opah_readout #(
     parameter int COUNT_W     = opah_readout_pkg::COUNT_W_DEFAULT,
     parameter int TIME_W      = opah_readout_pkg::TIME_W_DEFAULT
 );
+  import tb_text_pkg::*;
   import tb_opah_readout_pkg::*;
 
   localparam int SETTING_W = opah_readout_pkg::setting_w(MAX_EVENT);

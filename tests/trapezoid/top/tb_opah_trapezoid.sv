@@ -11,6 +11,7 @@ module tb_opah_trapezoid #(
     parameter int ENERGY_W   = opah_trapezoid_pkg::ENERGY_W_DEFAULT,
     parameter int PEAK_MAX   = opah_trapezoid_pkg::PEAK_MAX_DEFAULT
 );
+  import tb_text_pkg::*;
   import tb_opah_trapezoid_pkg::*;
 
   localparam int S_W = opah_trapezoid_pkg::s_w(DATA_W, RISE_MAX, FLAT_MAX, DECAY_W, DECAY_FRAC);

@@ -2,6 +2,7 @@
 // summary file readers, pin driver, pin monitor, scoreboard (every expected output every cycle) and
 // the meter of the block's targets (throughput, latencies, accuracy, flat top), from the pins.
 package tb_opah_trapezoid_pkg;
+  import tb_text_pkg::*;
 
   // The specification's fixed pipeline: in_valid in cycle t gives trap_valid in cycle t + 4.
   localparam int SPEC_LATENCY = 4;
@@ -58,31 +59,6 @@ package tb_opah_trapezoid_pkg;
     int shift_pin_w;
     int peak_pin_w;
   } params_t;
-
-  function automatic string trim_line(string line);
-    int last;
-    last = line.len() - 1;
-    while (last >= 0 && (line[last] == "\n" || line[last] == "\r" || line[last] == " ")) last--;
-    return line.substr(0, last);
-  endfunction
-
-  function automatic int count_tokens(string line);
-    int  tokens;
-    bit  in_token;
-    byte character;
-    tokens   = 0;
-    in_token = 1'b0;
-    for (int index = 0; index < line.len(); index++) begin
-      character = line[index];
-      if (character == " " || character == "\t" || character == "\n" || character == "\r") begin
-        in_token = 1'b0;
-      end else if (!in_token) begin
-        in_token = 1'b1;
-        tokens++;
-      end
-    end
-    return tokens;
-  endfunction
 
   // The whitespace-separated tokens of a line.
   function automatic void split_tokens(string line, ref string tokens[$]);
@@ -321,66 +297,6 @@ package tb_opah_trapezoid_pkg;
         entries.push_back(entry);
       end
       $fclose(file);
-    endfunction
-  endclass
-
-  // Reads the model's <case>.sum: one line "SUMMARY <case> key=value ...". A missing file, another
-  // case's line or a missing or non-numeric figure the bench compares with is fatal.
-  class summary_file;
-    string values[string];
-    string path;
-
-    function automatic void load(string file_path, string case_name);
-      int    file;
-      string line;
-      string token;
-      int    start;
-      int    equals;
-      path = file_path;
-      file = $fopen(path, "r");
-      if (file == 0) $fatal(1, "cannot open summary file %s", path);
-      if ($fgets(line, file) == 0) $fatal(1, "%s: empty", path);
-      $fclose(file);
-      line = {trim_line(line), " "};
-      if (line.len() < 9 || line.substr(0, 7) != "SUMMARY ")
-        $fatal(1, "%s: not a SUMMARY line", path);
-      start = 8;
-      for (int index = start; index < line.len(); index++) begin
-        if (line[index] == " ") begin
-          token = line.substr(start, index - 1);
-          start = index + 1;
-          if (token.len() == 0) continue;
-          equals = -1;
-          for (int scan = 0; scan < token.len(); scan++) begin
-            if (token[scan] == "=" && equals < 0) equals = scan;
-          end
-          if (equals < 0) begin
-            values["case"] = token;
-          end else begin
-            values[token.substr(0, equals-1)] = token.substr(equals + 1, token.len() - 1);
-          end
-        end
-      end
-      if (!values.exists("case") || values["case"] != case_name) begin
-        $fatal(1, "%s: the summary of another case", path);
-      end
-    endfunction
-
-    function automatic int unsigned number(string key);
-      string text;
-      if (!values.exists(key)) $fatal(1, "%s: no figure '%s'", path, key);
-      text = values[key];
-      if (text.len() == 0) $fatal(1, "%s: figure '%s' is empty", path, key);
-      for (int index = 0; index < text.len(); index++) begin
-        if (text[index] < "0" || text[index] > "9") begin
-          $fatal(1, "%s: figure %s = '%s' is not a count", path, key, text);
-        end
-      end
-      return text.atoi();
-    endfunction
-
-    function automatic string text(string key);
-      return values.exists(key) ? values[key] : "none";
     endfunction
   endclass
 

@@ -211,9 +211,10 @@ the flop bits' toggles (100 %). Missing: the completed layout (Known issues).
   (M rounded to 8 fraction bits leaves an error of about A 2^-9 / max(k, M + 1)); the top bench
   measures flat-top span and tail, not the deviation from the pulse amplitude, which only the
   model reports.
-- The companion blocks' top benches repeat one another's summary-file reader, text helpers and
-  driver loop, and one block's formal harnesses repeat its instantiation: a shared package in
-  `tests/common` would serve them.
+- The companion blocks' top benches share their text helpers and summary-file reader
+  (`tests/common/tb_text_pkg.sv`) but still repeat one another's vector-file reader, driver,
+  monitor and scoreboard shapes (each over its own pin list), and one block's formal harnesses
+  repeat its instantiation.
 - CFD: the walk target is measured on noiseless pulses only; at the reduced parameter set the
   walk is printed, not checked. `time_gap` (in_valid low between the two interpolated samples) is
   an output the specification adds.
