@@ -18,11 +18,22 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 60000
 
 # Floorplan for some tens of thousands of cells: the synthesized cell area, about 0.37 mm^2
-# (flow/README.md), at about 45 % core utilization, so the compressor trees' dense local wiring
-# routes without detours. The core sits 10 um inside the die on every side, room for the pins.
-export DIE_AREA = 0 0 950 950
-export CORE_AREA = 10 10 940 940
-export PLACE_DENSITY = 0.55
+# (flow/shaper/README.md), at about a third of a 1,080 x 1,080 um core, with one empty site
+# padded on each side of every cell in global and detailed placement. At 43 % utilization,
+# no padding and PLACE_DENSITY 0.55 the global route had no overflow, but detailed routing
+# started with 43,757 met1 shorts where the compressor trees' pins crowd the lowest layer; the
+# padding leaves room to reach every pin, and the density target stays a little above the
+# padded utilization (about 42 %) so the cells spread evenly. The core sits 10 um inside the die
+# on every side, room for the pins.
+export DIE_AREA = 0 0 1100 1100
+export CORE_AREA = 10 10 1090 1090
+export PLACE_DENSITY = 0.50
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+# Global-route capacity: the platform takes 20 % off every layer; this block takes 40 % off met1
+# and 30 % off met2, which the pin access needs, and so moves signal wires to met3 to met5 (48 %
+# and less used in the earlier runs).
+export FASTROUTE_TCL = $(OPAH_FLOW_DIR)/fastroute.tcl
 # Before placement every register-to-register path has more than 16 ns of slack at the slow
 # corner, so timing-driven placement would only add run time.
 export GPL_TIMING_DRIVEN = 0
