@@ -62,6 +62,7 @@ $(GATE_COPY): gatelevel-netlist
 gatelevel-icarus: gatelevel-netlist $(VECTORS_DIR)/stamp
 	@$(call require,$(IVERILOG))
 	@$(call require,$(VVP))
+	@mkdir -p $(GATE_BUILD)
 	$(IVERILOG) -g2012 $(GATE_CELL_DEFINES) -DUNIT_DELAY='#1' -s tb_gate_reset \
 	  -o $(GATE_BUILD)/tb_gate_reset.vvp $(GATE_CELLS) "$(GATE_NETLIST)" $(GATE_DIR)/tb_gate_reset.sv \
 	  > $(GATE_BUILD)/icarus_build.log 2>&1 || { tail -n 20 $(GATE_BUILD)/icarus_build.log; exit 1; }

@@ -82,7 +82,7 @@ the figure was written here.
 | throughput | one sample per clock | 3000 outputs in 3000 cycles, 1.000 samples/clock | `make test` (`test-top`, throughput case) |
 | latency adc_valid to out_valid and to trig_pulse | no more than 6 clocks | 5 clocks for every sample of every case (the specification's fixed 5) | `make test` (`test-top`) |
 | accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.515 LSB largest (tone case) | `make test` (`test-top`, `tests/shaper/top/accuracy.py`) |
-| timing at 25 MHz | no negative setup or hold slack at the slow and fast corners | +18.0 ns worst setup after synthesis; layout not completed (Known issues) | `make synth-shaper`; `make pnr-shaper` |
+| timing at 25 MHz | no negative setup or hold slack at the slow and fast corners | after routing and extraction: setup +9.54 ns (slow), hold +0.214 ns (fast); every net routed, 0 DRC violations | `make pnr-shaper` (2026-12-19) |
 | code coverage | 90 % lines and branches | 100 % lines (158/158), 100 % branches (78/78), 16/16 cover points | `make coverage` |
 | flop-bit toggle coverage | 90 % | 100 % (1397/1397) | `make coverage` |
 | mutants | 30 one-line faults, each caught | 29 killed at run time, 1 proved equivalent; the top-level bench alone kills 28 | `make mutants`; `make mutants-top` |
@@ -137,20 +137,25 @@ the stamps' bits 16 to 47, which no bench of sensible length can move).
 
 ## Shaper release 1.0
 
-Not released yet. Done for it: the loader's commit check and the discriminator's arming are
-proved (`make formal`, with their SVA twins in the checkers), every mutant also runs against the
-top-level bench alone (`make mutants-top`, a column of the table), and `make coverage` measures
-the flop bits' toggles (100 %). Missing: the completed layout (Known issues).
+Released 2026-12-19. Figures, each with the make target that measured it:
+
+| check | result | measured by |
+|---|---|---|
+| layout to the end | every net routed, 0 detailed-route DRC violations, 0 antenna violations; 45,820 logic cells, 408,990 um^2 (35 % of a 1,080 x 1,080 um core) | `make pnr-shaper` (2026-12-19, `flow/shaper/README.md`) |
+| timing after routing and extraction, 40 ns, the SDC's delays on every port | setup +9.54 ns slow, +30.00 ns fast; hold +0.570 ns slow, +0.214 ns fast | `make pnr-shaper` (`flow/report.tcl`, final stage) |
+| gate-level, the layout run's synthesized netlist | Icarus from unknown values: every control output known after reset, 700 cycles as the model; Verilator: all eight top-level cases as the model, latency 5, 1.000 samples/clock | `make gatelevel` |
+| throughput, latency, accuracy | 1.000 samples/clock; 5 clocks; 0.515 LSB against SciPy `sosfilt` | `make test` (`test-top`) |
+| proofs | 28 in `make formal` (5 more in `make formal-slow`), loader commit check and discriminator arming among them, each with its SVA twin | `make formal` |
+| coverage | 100 % lines, branches and flop-bit toggles; 16/16 cover points | `make coverage` |
+| mutants | 29 of 30 killed, 1 proved equivalent; 28 killed by the top-level bench alone, the other two in code the block never elaborates | `make mutants`, `make mutants-top` |
+
+Not run for the release: a sign-off DRC and LVS of the GDS (the router's own DRC is the check;
+`make lvs` does not work on this platform), a gate-level run of the routed netlist with its
+delays, and power or IR-drop analysis beyond the flow's own report. What remains is in Known
+issues.
 
 ## Known issues
 
-- Shaper layout not completed. The `make pnr-shaper` run of this release attempt (2026-12-19,
-  on a copy of this tree) passed floorplan, placement, clock tree and global route (worst setup
-  +10.1 ns at the slow corner after global route; met1 and met2 at 67 % of their routing
-  resource) and was still in detailed routing, with tens of thousands of router violations in
-  its first iteration, when the work stopped; `flow/shaper/README.md` has its figures. So every
-  net routed, no router DRC violation, post-route slack and the gate-level run on the routed
-  netlist are not shown; the shaper is not released. Both corners use the kit's nominal RC rules.
 - Arithmetic proofs at small widths only: Booth and carry-save against `*` is proved up to 7x7
   in `make formal` (8x8 in `make formal-slow`) and the two-product multiply-add at 4x4; larger
   widths did not finish. At the default widths the datapath is checked by simulation

@@ -23,7 +23,17 @@ every section, reported on its own). `make synth-shaper` and `make pnr-shaper` r
   after routing, where extracted wires differ from the repair's estimates.
 - Extraction uses the kit's nominal OpenRCX rules; the platform's own rules file is another
   library's.
-- Floorplan: 950 x 950 um die, core 10 um inside: 43 % utilization after the floorplan's buffering.
+- Floorplan: 1,100 x 1,100 um die, core 10 um inside (1,080 x 1,080 um): 33 % cell utilization
+  after the floorplan's buffering, 35 % in the finished block. One empty site is padded on each
+  side of every cell in global and detailed placement (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`,
+  `CELL_PAD_IN_SITES_DETAIL_PLACEMENT` = 1), `PLACE_DENSITY` 0.50, a little above the padded
+  utilization, so the cells spread evenly. Why: the first two layout runs, with a 950 x 950 um
+  die (43 % utilization), no padding and `PLACE_DENSITY` 0.55, left detailed routing with
+  67,892 violations after its first iteration, two thirds of them met1 shorts where the
+  compressor trees' pins crowd the lowest layer (below).
+- Global-route capacity (`fastroute.tcl`, read through `FASTROUTE_TCL`): 40 % off met1 and 30 %
+  off met2 (the platform takes 20 % off every layer), so the global route leaves the pin-access
+  layers room and puts more signal wire on met3 to met5.
 - Constraints: 40 ns clock; a fifth of the period as input and as output delay on every port
   (the neighbouring block's clock-to-Q and chip-level wire); 0.4 ns setup uncertainty for the
   source's jitter; `rst_n` is a false path because it reaches only the two-flop reset synchronizer's
@@ -53,32 +63,34 @@ The recovery check of the unbuffered reset net (one flop driving about 1,400 cle
 slow corner) is not part of these figures; it is timed after the clock tree and the reset
 buffering, in `make pnr`.
 
-After layout (`make pnr-shaper`): not run to completion. Two runs, with these settings and the
-RTL above:
+After layout (`make pnr-shaper`, 2026-12-19, on a copy of the tree in a folder of its own,
+8 cores; 76 minutes in all, 60 of them detailed routing), with the settings above and the RTL
+above. `flow/report.tcl`'s final-stage branch on the routed, filled block with propagated clock
+and parasitics extracted by OpenRCX (the kit's nominal rules):
 
-- 2026-12-18: floorplan, placement, clock tree and global route in about an hour on 8 cores;
-  stopped in detailed routing after its second iteration.
-- 2026-12-19 (the same RTL and the same settings, moved into `flow/shaper/` and
-  `flow/common.mk`): floorplan to global route in 33 minutes; the first detailed-route
-  iteration took 91 minutes on a machine shared with other builds (2 h 14 min of CPU); the run
-  was stopped at the start of the second iteration, when the work stopped.
-
-The flow's own stage reports gave the same figures in both runs:
-
-| stage | figure |
+| figure | value |
 |---|---|
-| clock tree (`4_cts_final.rpt`) | worst setup slack +11.42 ns (slow), worst hold slack +0.20 ns (fast) |
-| global route (`5_global_route.rpt`) | worst setup slack +10.11 ns, slow corner, arrival 30.90 ns: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[52]`; worst hold slack +0.22 ns, fast corner; no negative slack, including the reset recovery checks; no overflow after the repair iterations; met1 and met2 at 67 % of their routing resource, met3 48 %, met4 38 % |
-| detailed route, first iteration | 67,892 violations: 43,757 met1 shorts, 7,396 met2 shorts, 7,257 met1 and 2,581 met2 spacing, the rest on the upper layers; 2,574,525 um of wire, 406,774 vias |
-| detailed route, second iteration (2026-12-18 only) | 56,153 violations, when the run was stopped |
+| routing | every net routed; detailed-route DRC violations 0 (31,116 after the first iteration, 0 after the ninth; then three rounds of antenna repair, 127, 13 and 3 antenna violations, each routed clean again); antenna check 0 net and 0 pin violations |
+| cells | 45,820 logic cells (152,993 tap, fill, decap and diode cells besides); design area 408,990 um^2, 35 % of the core |
+| worst setup, slow corner | slack +9.54 ns, arrival 31.53 ns, 33 cell levels: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[52]` |
+| closing path, section 0, slow corner | slack +15.37 ns, arrival 25.87 ns, 31 cell levels, `state_y1_q[27]` to `state_y1_q[24]` |
+| closing path, section 1, slow corner | slack +14.10 ns, arrival 27.11 ns, 31 cell levels, `active_coef_q[109]` to `state_y1_q[7]` |
+| closing path, section 2, slow corner | slack +10.45 ns, arrival 30.60 ns, 30 cell levels, `active_coef_q[109]` to `state_y1_q[14]` |
+| worst hold, slow corner | slack +0.570 ns (reset synchronizer to an asynchronous clear, removal) |
+| worst setup, fast corner | slack +30.00 ns (`sat_sticky[1]` to its output) |
+| worst hold, fast corner | slack +0.214 ns (reset synchronizer to an asynchronous clear, removal) |
+| global route (`5_global_route.rpt`) | met1 69 % and met2 68 % of their (lowered) resource, met3 49 %, met4 39 %, met5 24 %; no overflow |
 
-So the release checks (every net routed, no router DRC violation, no negative slack after
-routing) have not been shown, and `flow/report.tcl`'s final-stage branch has not run. Two thirds
-of the violations are met1 shorts, where the compressor trees' cells and their pin access
-crowd the lowest layer: the next attempt should give met1 more room (a larger core than 930 x
-930 um at the same 43 % cell utilization does not change the local density that
-`PLACE_DENSITY` 0.55 sets, so lower `PLACE_DENSITY` towards the utilization, pad the cells in
-placement, or raise met1's routing-layer adjustment) and run on a machine to itself.
+So the release checks pass: every net routed, no router DRC violation, no negative setup slack
+at the slow corner and no negative hold slack at the fast corner (nor at the other corner) after
+extraction, at 40 ns with the SDC's delays on every port and its one exception.
+
+The earlier runs, on the first floorplan (950 x 950 um die, `PLACE_DENSITY` 0.55, no padding,
+the platform's route capacities), were stopped in detailed routing: 2026-12-18 after two
+iterations (67,892 and then 56,153 violations: 43,757 met1 shorts, 7,396 met2 shorts, 7,257 met1
+and 2,581 met2 spacing after the first), 2026-12-19 at the start of the second (one iteration
+took 91 minutes on a machine shared with other builds). Their global route had the same timing
+(+10.11 ns slow setup, +0.22 ns fast hold) and met1 and met2 at 67 % of the platform's resource.
 
 ## Gate-level
 
@@ -109,13 +121,16 @@ or `config.mk`, or when the cell models are not found.
   on `coef_sdo` from the first bit shifted. The target refuses a netlist with any other
   sequential cell.
 
-Results on the netlist of the synthesis recorded above (44,776 cells, the same RTL and settings):
+Results on the netlist of the synthesis recorded above (44,776 cells, the same RTL and settings).
+`make gatelevel` was run again, 2026-12-19, on the synthesized netlist of the layout run above
+(`1_2_yosys.v` of that run: the same 44,776 cells and 368,167 um^2), with the same results and the
+`coef_extremes` case added to the Verilator leg:
 
 | run | result |
 |---|---|
 | Icarus, `swap_toggle`, 700 cycles | pass: outputs 0 in reset with unknown inputs; 696 cycles after the release, every control output known, every output the model's; 379 output samples |
 | Icarus, whole `swap_toggle` (`GATE_CYCLES=0`, 3 min 35 s) | pass: 2,476 cycles, 1,230 output samples, five commits |
-| Verilator, `tone`, `impulse_near_circle`, `step_saturation`, `swap_toggle`, `random`, `bad_frames`, `throughput` | pass: every cycle of every case compared, latency 5 to `out_valid` and `trig_pulse`, throughput 1.000 samples per clock |
+| Verilator, `tone`, `impulse_near_circle`, `step_saturation`, `swap_toggle`, `random`, `bad_frames`, `throughput`, `coef_extremes` | pass: every cycle of every case compared, latency 5 to `out_valid` and `trig_pulse`, throughput 1.000 samples per clock |
 
 `make gatelevel` took 4 min 52 s on 8 cores with other jobs running, 4 minutes of it the Verilator
 build (unoptimized C++; at the bench's usual `-Os` on 6 jobs it took 18 minutes), and 1 minute when
