@@ -1,0 +1,67 @@
+// opah_baseline_gate: the admission gate of the s1 slot. A trigger, or a valid sample that differs
+// from the baseline by more than T while the window is full, withdraws the slot and the line and
+// loads the hold counter with H; a slot is admitted unless withdrawn or held.
+module opah_baseline_gate #(
+    parameter  int  DATA_W       = opah_baseline_pkg::DATA_W_DEFAULT,
+    parameter  int  AVG_LOG2_MAX = opah_baseline_pkg::AVG_LOG2_MAX_DEFAULT,
+    parameter  int  HOLD_MAX     = opah_baseline_pkg::HOLD_MAX_DEFAULT,
+    parameter  type slot1_t      = opah_baseline_pkg::slot1_t,
+    localparam int  S_W          = opah_baseline_pkg::s_w(DATA_W, AVG_LOG2_MAX),
+    localparam int  H_W          = opah_baseline_pkg::value_w(HOLD_MAX)
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  slot1_t                   input_gate_slot_s1,
+    input  logic                     input_all_flush_s1,
+    input  logic        [DATA_W-1:0] settings_gate_threshold,
+    input  logic        [   H_W-1:0] settings_gate_hold,
+    input  logic                     window_gate_full,
+    input  logic signed [   S_W-1:0] window_gate_baseline,
+    output logic                     gate_guard_withdraw_s1,
+    output logic                     gate_guard_admit_s1
+);
+
+  // x 2^A - b lies in +-(2^DATA_W - 1) 2^A: one bit above S_W; the comparisons against +-T 2^A
+  // are one bit wider again, so neither wraps.
+  localparam int DIFF_W = S_W + 1;
+  localparam int CMP_W = S_W + 2;
+
+  logic signed [   S_W-1:0] gate_sample_scaled_s1;
+  logic signed [DIFF_W-1:0] gate_diff_s1;
+  logic signed [ CMP_W-1:0] gate_diff_wide_s1;
+  logic signed [ CMP_W-1:0] gate_threshold_scaled;
+  logic                     gate_exceed_s1;
+  logic                     gate_self_s1;
+  logic        [   H_W-1:0] gate_hold_q;
+  logic                     gate_hold_active;
+
+  // abs(x - S / 2^N) > T exactly, written as abs(x 2^A - b) > T 2^A with b = S 2^(A-N).
+  assign gate_sample_scaled_s1 = {input_gate_slot_s1.data, {AVG_LOG2_MAX{1'b0}}};
+  assign gate_diff_s1 = DIFF_W'(gate_sample_scaled_s1) - DIFF_W'(window_gate_baseline);
+  assign gate_diff_wide_s1 = CMP_W'(gate_diff_s1);
+  assign gate_threshold_scaled = {2'b00, settings_gate_threshold, {AVG_LOG2_MAX{1'b0}}};
+  assign gate_exceed_s1 = (gate_diff_wide_s1 > gate_threshold_scaled) ||
+      (gate_diff_wide_s1 < -gate_threshold_scaled);
+
+  // No baseline before the window is full, so no self-gating; the trigger gate works throughout.
+  assign gate_self_s1 = input_gate_slot_s1.valid & window_gate_full & gate_exceed_s1;
+  assign gate_guard_withdraw_s1 = input_gate_slot_s1.trig | gate_self_s1;
+
+  assign gate_hold_active = (gate_hold_q != '0);
+  assign gate_guard_admit_s1 = input_gate_slot_s1.valid & ~gate_guard_withdraw_s1 &
+      ~gate_hold_active;
+
+  // The hold counts clocks, not samples; every withdraw restarts it at H.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_hold_q <= '0;
+    end else if (input_all_flush_s1) begin
+      gate_hold_q <= '0;
+    end else if (gate_guard_withdraw_s1) begin
+      gate_hold_q <= settings_gate_hold;
+    end else if (gate_hold_active) begin
+      gate_hold_q <= gate_hold_q - H_W'(1);
+    end
+  end
+
+endmodule
