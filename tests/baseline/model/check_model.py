@@ -1,0 +1,902 @@
+"""opah_baseline model checks: the cycle model against an independent reading of
+doc/baseline.rst at sample level (every sample with its withdraw, hold and admission decision in
+pins-cycle terms, the window as a plain list of the admitted samples, its mean as an exact
+fraction, the restored value by rounding that fraction half up; mapped to cycles by the fixed
+latency, the flush and reset rules and the sticky-flag rule), the derived constants and the
+extreme windows, the rounding and self-gating formulas against exact rationals, the window unit
+against a plain sum, the specification's cycle tables, and random sessions. Exits non-zero on
+failure."""
+
+import math
+import sys
+from fractions import Fraction
+
+import numpy as np
+
+import opah_baseline_model as om
+
+FAILURES = []
+HALF = Fraction(1, 2)
+
+
+def check(condition, message):
+    if not condition:
+        FAILURES.append(message)
+        if len(FAILURES) <= 20:
+            print("FAIL " + message)
+    return condition
+
+
+def full_pins(params, line):
+    pins = dict(om.PIN_DEFAULTS)
+    pins.update(line)
+    pins["in_data"] = om.to_signed(pins["in_data"], params.data_w)
+    return pins
+
+
+# ---------------------------------------------------------------------------------------------
+# Independent reading of the specification.
+#
+# The pins are cut into epochs (the runs of cycles whose pins the block registers: rst_n high in
+# that cycle and the two before, after a reset) and each epoch into segments at its captures (the
+# epoch's first cycle and every flush cycle), each with the settings of its capture clamped. In a
+# segment, cycle by cycle t in pin terms: the window is the list of the samples admitted so far
+# whose admission landed by the s1 clock of t (samples up to t - 2 - G); t withdraws when it has
+# a trigger or, with the window full, abs(x - mean) > T; t is held when a withdraw came in
+# t - H .. t - 1; t is admitted when valid, neither withdrawn nor held, and no withdraw comes in
+# t .. t + G. Every sample is restored against the window of the samples admitted before it, and
+# leaves G + 3 clocks after its pins cycle unless the flush that ends its segment comes within
+# G + 1 clocks of it (dropped) or a reset or the end of the pins comes first (cut).
+
+
+def registered_cycles(rst):
+    """Cycles whose pins the block registers: rst_n high in the cycle and the two before, with a
+    reset seen earlier."""
+    registered = []
+    seen = False
+    for cycle, level in enumerate(rst):
+        if not level:
+            seen = True
+        registered.append(seen and cycle >= 2 and bool(level and rst[cycle - 1]
+                                                       and rst[cycle - 2]))
+    return registered
+
+
+def runs(flags):
+    """Runs of True as (first, last)."""
+    out = []
+    start = None
+    for index, flag in enumerate(flags):
+        if flag and start is None:
+            start = index
+        if not flag and start is not None:
+            out.append((start, index - 1))
+            start = None
+    if start is not None:
+        out.append((start, len(flags) - 1))
+    return out
+
+
+def settings_of(params, pins):
+    """The working values of a capture from the pins of one clock, and whether it clamped."""
+    p = params
+    values = {
+        "N": min(pins["avg_log2"], p.avg_log2_max),
+        "T": pins["gate_threshold"],
+        "H": min(pins["gate_hold"], p.hold_max),
+        "G": min(pins["pre_guard"], p.pre_guard_max),
+    }
+    clamped = int(pins["avg_log2"] > p.avg_log2_max or pins["gate_hold"] > p.hold_max
+                  or pins["pre_guard"] > p.pre_guard_max)
+    return values, clamped
+
+
+def round_half_up(value):
+    """The integer nearest a Fraction, halves towards plus infinity."""
+    return math.floor(value + HALF)
+
+
+def golden(params, lines):
+    """Outputs of every cycle from the sample-level reading, and the record of every epoch,
+    segment and sample."""
+    p = params
+    a = p.avg_log2_max
+    pins = [full_pins(p, line) for line in lines]
+    length = len(pins)
+    rst = [line["rst_n"] for line in pins]
+    registered = registered_cycles(rst)
+    zero = {name: 0 for name in om.OUTPUT_PINS}
+    outputs = [dict(zero) for _ in range(length)]
+    record = {"segments": [], "samples": [], "withdraws": [], "unregistered": [],
+              "discarded": [], "clamps": [], "epochs": runs(registered)}
+    for cycle, line in enumerate(pins):
+        if line["in_valid"] and not registered[cycle]:
+            record["unregistered"].append(cycle)
+
+    for first, last in record["epochs"]:
+        captures = [first] + [c for c in range(first + 1, last + 1) if pins[c]["flush"]]
+        out_at = {}             # output cycle -> sample record
+        changes = []            # (clock from which it holds, full, b): window registers
+        clamp_cycles = []
+        for index, start in enumerate(captures):
+            stop = captures[index + 1] if index + 1 < len(captures) else last + 1
+            ends_in_flush = index + 1 < len(captures)
+            values, clamped = settings_of(p, pins[start])
+            n, t_thr, hold, guard = values["N"], values["T"], values["H"], values["G"]
+            width = 1 << n
+            segment = {"epoch": (first, last), "start": start, "stop": stop,
+                       "flush": bool(pins[start]["flush"]), "values": values,
+                       "clamped": clamped, "samples": []}
+            record["segments"].append(segment)
+            if clamped:
+                clamp_cycles.append(start)
+                record["clamps"].append(start)
+            changes.append((start + 2 if start > first else first, 0, 0))
+            window = []         # the admitted samples in order (a plain list)
+            withdraws = set()
+            last_withdraw = None
+            samples = []
+            applied = 0
+
+            def window_state():
+                values_in = window[-width:]
+                total = sum(values_in)
+                return len(window) >= width, total, total << (a - n)
+
+            def apply(upto):
+                """Decide, restore and admit the segment's samples up to pins cycle `upto`."""
+                nonlocal applied
+                while applied < len(samples) and samples[applied]["cycle"] <= upto:
+                    sample = samples[applied]
+                    applied += 1
+                    u = sample["cycle"]
+                    sample["withdrawn"] = any(w in withdraws for w in range(u, u + guard + 1))
+                    sample["admit"] = int(sample["pre_admit"] and not sample["withdrawn"])
+                    full, total, baseline = window_state()
+                    if full:
+                        exact = round_half_up(Fraction(sample["x"]) - Fraction(total, width))
+                        out = min(max(exact, p.data_min), p.data_max)
+                        sample["sat"] = int(out != exact)
+                        sample["out"] = out
+                    else:
+                        sample["sat"] = 0
+                        sample["out"] = sample["x"]
+                    sample["full"] = int(full)
+                    sample["baseline"] = baseline
+                    out_cycle = u + guard + 3
+                    if ends_in_flush and u >= stop - 1 - guard:
+                        sample["fate"] = "dropped"
+                    elif out_cycle > last:
+                        sample["fate"] = "cut"
+                    else:
+                        sample["fate"] = "out"
+                        sample["out_cycle"] = out_cycle
+                        out_at[out_cycle] = sample
+                    if sample["admit"] and sample["fate"] != "dropped":
+                        window.append(sample["x"])
+                        full_after, _, baseline_after = window_state()
+                        changes.append((out_cycle, int(full_after), baseline_after))
+
+            for cycle in range(start, stop):
+                line = pins[cycle]
+                apply(cycle - 2 - guard)
+                if line["flush"]:
+                    if line["in_valid"]:
+                        record["discarded"].append(cycle)
+                    continue
+                full, total, _ = window_state()
+                valid = line["in_valid"]
+                self_gate = bool(valid and full
+                                 and abs(Fraction(line["in_data"]) - Fraction(total, width))
+                                 > t_thr)
+                withdraw = bool(line["in_trig"] or self_gate)
+                held = last_withdraw is not None and cycle - last_withdraw <= hold
+                if withdraw:
+                    withdraws.add(cycle)
+                    last_withdraw = cycle
+                    record["withdraws"].append({"cycle": cycle, "trig": line["in_trig"],
+                                                "self_gate": int(self_gate), "valid": valid,
+                                                "in_hold": int(held)})
+                if valid:
+                    sample = {"cycle": cycle, "x": line["in_data"], "trig": line["in_trig"],
+                              "self_gate": int(self_gate), "held": int(held),
+                              "pre_admit": int(not withdraw and not held), "guard": guard,
+                              "n": n, "segment": len(record["segments"]) - 1,
+                              "out_cycle": None}
+                    samples.append(sample)
+            apply(stop)
+            segment["samples"] = samples
+            record["samples"] += samples
+
+        # The outputs of the epoch, cycle by cycle.
+        changes.sort(key=lambda change: change[0])
+        change_index = 0
+        full_now, baseline_now = 0, 0
+        data, sat = 0, 0
+        sat_flag, config_flag = 0, 0
+        for cycle in range(first, last + 1):
+            out = outputs[cycle]
+            if cycle == first:
+                continue        # reset values: no edge of the running block yet
+            # The registers of the clock before (cycle - 1): what the window held then.
+            while change_index < len(changes) and changes[change_index][0] <= cycle - 1:
+                _, full_now, baseline_now = changes[change_index]
+                change_index += 1
+            out["baseline_valid"] = full_now
+            out["baseline_value"] = baseline_now
+            sample = out_at.get(cycle)
+            if sample is not None:
+                data, sat = sample["out"], sample["sat"]
+                out["out_valid"] = 1
+                out["out_trig"] = sample["trig"]
+                out["out_admitted"] = sample["admit"]
+                out["restored_ok"] = sample["full"]
+            out["out_data"] = data
+            out["out_sat"] = sat
+            clear = cycle - 2 >= first and pins[cycle - 2]["status_clear"]
+            sat_set = sample is not None and sample["sat"]
+            config_set = cycle - 2 in clamp_cycles
+            sat_flag = 1 if sat_set else (0 if clear else sat_flag)
+            config_flag = 1 if config_set else (0 if clear else config_flag)
+            out["sat_sticky"] = sat_flag
+            out["config_error"] = config_flag
+    return outputs, record
+
+
+def compare(params, lines, label, played=None):
+    """Play the pins through the cycle model (or take `played`: (outputs, events)) and compare
+    every output of every cycle with the reading. Returns (outputs, events, record)."""
+    outputs, events = played if played is not None else om.play(params, lines)
+    expected, record = golden(params, lines)
+    mismatches = 0
+    for cycle, (got, want) in enumerate(zip(outputs, expected)):
+        for name in om.OUTPUT_PINS:
+            if got[name] != want[name]:
+                mismatches += 1
+                if mismatches <= 3:
+                    check(False, f"{label}: cycle {cycle} {name} model {got[name]}, reading "
+                          f"{want[name]}")
+    check(len(outputs) == len(expected), f"{label}: {len(outputs)} cycles played")
+    check(mismatches == 0, f"{label}: {mismatches} output mismatches in total")
+    return outputs, events, record
+
+
+# ---------------------------------------------------------------------------------------------
+# Pins for the checks: a reset, the release, then samples.
+
+
+class Pins:
+    """A list of pin dicts built clock by clock, settings held between changes."""
+
+    def __init__(self, params, **settings):
+        self.params = params
+        self.static = {"avg_log2": 0, "gate_threshold": params.threshold_max, "gate_hold": 0,
+                       "pre_guard": 0}
+        self.static.update(settings)
+        self.lines = []
+
+    def cycle(self, **pins):
+        line = dict(om.PIN_DEFAULTS)
+        line.update(self.static)
+        line.update(pins)
+        self.lines.append(line)
+
+    def start(self, **settings):
+        """A reset and the release: the next cycle is r+1, the first registered."""
+        self.static.update(settings)
+        for _ in range(3):
+            self.cycle(rst_n=0)
+        self.cycle()
+        self.cycle()
+
+    def samples(self, values, trig=()):
+        trig = set(trig)
+        for offset, value in enumerate(values):
+            if value is None:
+                self.cycle(in_trig=int(offset in trig))
+            else:
+                self.cycle(in_valid=1, in_data=value, in_trig=int(offset in trig))
+
+    def idle(self, cycles):
+        for _ in range(cycles):
+            self.cycle()
+
+    @property
+    def now(self):
+        return len(self.lines)
+
+
+def snapshots(params, lines):
+    """Play the pins and record, for every cycle, the state during it (s1, the line, s2, the hold
+    counter, the window registers) and the outputs."""
+    block = om.Block(params)
+    rows = []
+    for line in lines:
+        state = {
+            "s1": block.s1.pin_cycle if block.s1.valid else None,
+            "line": [(entry.pin_cycle if entry.valid else None, entry.admit)
+                     for entry in block.guard.line],
+            "s2": (block.guard.s2.pin_cycle if block.guard.s2.valid else None,
+                   block.guard.s2.admit),
+            "hold": block.gate.hold,
+            "S": block.window.sum,
+            "b": block.window.baseline,
+            "full": block.window.full,
+            "K": block.window.count,
+        }
+        state["out"] = block.step(line)
+        state["events"] = block.events
+        rows.append(state)
+    return rows
+
+
+def table_slots(text, letters):
+    """Parse a table row of slots: '.' empty, a letter a sample (its pins cycle), '*' cleared
+    admit. Returns [(pin cycle or None, admit)]."""
+    slots = []
+    for token in text.split():
+        if token == ".":
+            slots.append((None, None))
+        else:
+            slots.append((letters[token.rstrip("*")], int(not token.endswith("*"))))
+    return slots
+
+
+def table_ints(text):
+    return [None if token == "." else int(token) for token in text.split()]
+
+
+# ---------------------------------------------------------------------------------------------
+# The derived constants, widths and formulas.
+
+
+def check_derived():
+    tables = {
+        "default": (om.DEFAULT, {"S_W": 26, "DIFF_W": 27, "N_W": 4, "G_W": 5, "H_W": 10,
+                                 "AVG_PIN_W": 5, "GUARD_PIN_W": 6, "HOLD_PIN_W": 11,
+                                 "RING_SAMPLES": 1024, "RAM_DEPTH": 512, "RAM_WIDTH": 32,
+                                 "LATENCY_EXTRA": 3}),
+        "reduced": (om.REDUCED, {"S_W": 11, "DIFF_W": 12, "N_W": 2, "G_W": 2, "H_W": 4,
+                                 "AVG_PIN_W": 3, "GUARD_PIN_W": 3, "HOLD_PIN_W": 5,
+                                 "RING_SAMPLES": 8, "RAM_DEPTH": 4, "RAM_WIDTH": 16,
+                                 "LATENCY_EXTRA": 3}),
+    }
+    for name, (params, want) in tables.items():
+        got = params.derived()
+        for key, value in want.items():
+            check(got[key] == value, f"derived {name} {key} = {got[key]}, table {value}")
+        check(params.ram_depth * params.ram_width == (16384 if name == "default" else 64),
+              f"derived {name}: memory bits")
+        # Each setting pin holds a value beyond its range: max + 1 and all ones.
+        for pin, top in (("avg_log2", params.avg_log2_max), ("gate_hold", params.hold_max),
+                         ("pre_guard", params.pre_guard_max)):
+            width = om.pin_widths(params)[pin]
+            check(top + 1 < (1 << width), f"derived {name}: {pin} pin cannot hold max + 1")
+            check(om.value_w(top) == width - 1, f"derived {name}: {pin} pin width")
+    check(om.DEFAULT.generics() == {"DATA_W": 16, "AVG_LOG2_MAX": 10, "PRE_GUARD_MAX": 31,
+                                    "HOLD_MAX": 1023}, "default parameters")
+
+
+def check_widths(params):
+    """The extreme windows: S of 2^A samples at either end fits S_W, b too; x 2^A - b and the
+    restore sum fit DIFF_W; q within D + 1 bits."""
+    p = params
+    a = p.avg_log2_max
+    low = p.data_min << a
+    high = p.data_max << a
+    check(low == p.s_min, f"{p}: the window of -2^(D-1) is S_W's lower end")
+    check(high <= p.s_max, f"{p}: the window of 2^(D-1) - 1 fits S_W")
+    for n in range(a + 1):
+        for total in (p.data_min << n, p.data_max << n):
+            baseline = total << (a - n)
+            check(p.s_min <= baseline <= p.s_max, f"{p}: b at N = {n} fits S_W")
+            for x in (p.data_min, p.data_max):
+                diff = (x << a) - baseline
+                check(om.to_signed(diff, p.diff_w) == diff, f"{p}: x 2^A - b wraps")
+                rsum = diff + (1 << (a - 1))
+                check(om.to_signed(rsum, p.diff_w) == rsum, f"{p}: restore sum wraps")
+                q = rsum >> a
+                check(-((1 << p.data_w) - 1) <= q <= (1 << p.data_w) - 1,
+                      f"{p}: q = {q} beyond D + 1 bits")
+    # Through the window unit: 3 x 2^A admissions at each end, then the other end.
+    for n in (a, max(a - 1, 0), 0):
+        window = om.Window(p)
+        plain = []
+        for value in [p.data_min] * (3 << a) + [p.data_max] * (3 << a) + [p.data_min] * (1 << a):
+            window.step(1, value, n, 0, 1)
+            plain.append(value)
+        check(window.sum == sum(plain[-(1 << n):]), f"{p}: full-scale window at N = {n}")
+        if n == a:
+            check(window.sum == p.s_min, f"{p}: S at its lower end at N = A")
+
+
+def check_rounding(params, rng):
+    """q = floor((x 2^A + 2^(A-1) - b) / 2^A) against round half up of x - S / 2^N in exact
+    rationals: exhaustive over x and S at the reduced set, random and at the half boundaries at
+    the default; the self-gating test against abs(x - S / 2^N) > T."""
+    p = params
+    a = p.avg_log2_max
+    for n in range(a + 1):
+        width = 1 << n
+        s_low, s_high = p.data_min * width, p.data_max * width
+        if p.data_w <= 8:
+            # Exhaustive in integers: q against floor of the doubled exact value.
+            xs = np.arange(p.data_min, p.data_max + 1, dtype=np.int64)[:, None]
+            ss = np.arange(s_low, s_high + 1, dtype=np.int64)[None, :]
+            baseline = ss << (a - n)
+            q = ((xs << a) + (1 << (a - 1)) - baseline) >> a
+            doubled = np.floor_divide(2 * (xs * width - ss) + width, 2 * width)
+            check(bool(np.array_equal(q, doubled)), f"{p}: rounding at N = {n} (exhaustive)")
+            pairs = [(int(x), int(s)) for x, s in zip(rng.integers(p.data_min, p.data_max + 1,
+                                                                  400),
+                                                      rng.integers(s_low, s_high + 1, 400))]
+        else:
+            pairs = [(int(x), int(s)) for x, s in zip(rng.integers(p.data_min, p.data_max + 1,
+                                                                  3000),
+                                                      rng.integers(s_low, s_high + 1, 3000))]
+        # Exact halves and one step either side.
+        for x in (p.data_min, -1, 0, 1, p.data_max):
+            for s in (x * width - width // 2, x * width - width // 2 - 1,
+                      x * width - width // 2 + 1, x * width, x * width + width // 2):
+                if s_low <= s <= s_high:
+                    pairs.append((x, s))
+        for x, s in pairs:
+            baseline = s << (a - n)
+            exact = round_half_up(Fraction(x) - Fraction(s, width))
+            out, sat = om.restore(p, x, 1, baseline)
+            want = min(max(exact, p.data_min), p.data_max)
+            check(out == want and sat == int(want != exact),
+                  f"{p}: restore x {x} S {s} N {n}: {out}/{sat}, exact {exact}")
+            for t_thr in (0, 1, abs(x - s // width), abs(x - s // width) + 1, p.threshold_max):
+                if t_thr > p.threshold_max:
+                    continue
+                want_gate = abs(Fraction(x) - Fraction(s, width)) > t_thr
+                check(om.exceeds(p, x, baseline, t_thr) == int(want_gate),
+                      f"{p}: self-gating x {x} S {s} N {n} T {t_thr}")
+    # Halves go towards plus infinity.
+    if a >= 1:
+        one = 1 << a
+        check(om.restore(p, 0, 1, one * 5 // 2)[0] == -2, f"{p}: -2.5 rounds to -2")
+        check(om.restore(p, 5, 1, one * 5 // 2)[0] == 3, f"{p}: 2.5 rounds to 3")
+
+
+def check_window(params, rng):
+    """The window unit against a plain list of its admitted samples: every N, admissions every
+    clock, every other clock and at random, restarts with a new N, long full-scale runs; S is
+    the sum of the last min(K, 2^N), b = S 2^(A-N), full at the 2^N-th admission; the RAM is
+    never read and written in one clock (the model raises) and never gives a stale word."""
+    p = params
+    a = p.avg_log2_max
+    for n in range(a + 1):
+        for pattern in ("every", "other", "random", "fullscale"):
+            window = om.Window(p)
+            epoch = 1
+            plain = []
+            clocks = (4 << a) + 60 if pattern != "fullscale" else (6 << a)
+            for clock in range(clocks):
+                if pattern == "every":
+                    admit = 1
+                elif pattern == "other":
+                    admit = clock % 2
+                elif pattern == "random":
+                    admit = int(rng.random() < 0.6)
+                else:
+                    admit = 1
+                if pattern == "fullscale":
+                    value = p.data_min if (clock >> a) % 2 == 0 else p.data_max
+                else:
+                    value = int(rng.integers(p.data_min, p.data_max + 1))
+                restart = int(pattern == "random" and rng.random() < 0.002)
+                window.step(admit, value, n, restart, epoch)
+                if restart:
+                    epoch += 1
+                    plain = []
+                elif admit:
+                    plain.append(value)
+                width = 1 << n
+                want = sum(plain[-width:])
+                if not check(window.sum == want and window.baseline == want << (a - n)
+                             and window.full == int(len(plain) >= width)
+                             and window.count == len(plain),
+                             f"{p}: window N {n} {pattern} clock {clock}: S {window.sum}, "
+                             f"plain {want}"):
+                    break
+    # A restart with a new N mid-stream, the ring's old words left in place.
+    window = om.Window(p)
+    epoch = 1
+    for n in [a, 2 if a >= 2 else a, a, 0, 1, a]:
+        plain = []
+        for _ in range((1 << a) + 7):
+            value = int(rng.integers(p.data_min, p.data_max + 1))
+            window.step(1, value, n, 0, epoch)
+            plain.append(value)
+            if rng.random() < 0.3:
+                window.step(0, 0, n, 0, epoch)
+        check(window.sum == sum(plain[-(1 << n):]), f"{p}: window after a restart, N {n}")
+        window.step(0, 0, n, 1, epoch)
+        epoch += 1
+        check(window.sum == 0 and window.full == 0 and window.count == 0,
+              f"{p}: restart empties the window")
+
+
+def check_ring_table():
+    """The ring table at N = 2: writes at odd, reads at even admissions, the leaving sample and
+    its source; admissions every clock and any clocks apart."""
+    write = [None, 0, None, 1, None, 2, None, 3, None]
+    read = [None, None, 0, None, 1, None, 2, None, 3]
+    source = ["empty"] * 4 + ["read", "odd", "read", "odd", "read"]
+    for params in (om.REDUCED, om.DEFAULT):
+        for gap in (0, 1, 3):
+            window = om.Window(params)
+            values = [10 + 3 * k for k in range(9)]
+            got_write, got_read, got_leave, got_source = [], [], [], []
+            for k, value in enumerate(values):
+                window.step(1, value, 2, 0, 1)
+                got_write.append(window.trace["write"])
+                got_read.append(window.trace["read"])
+                got_leave.append(window.trace["leave"][0])
+                got_source.append(window.trace["leave"][1])
+                for _ in range(gap):
+                    window.step(0, 0, 2, 0, 1)
+            want_leave = [0, 0, 0, 0] + values[:5]
+            check(got_write == write and got_read == read and got_leave == want_leave
+                  and got_source == source,
+                  f"ring table {params} gap {gap}: write {got_write} read {got_read} "
+                  f"leave {got_leave} from {got_source}")
+
+
+# ---------------------------------------------------------------------------------------------
+# The specification's cycle tables.
+
+
+def check_trigger_table(params):
+    """Trigger on sample e (pins cycle 4), G = 2, H = 2, window full, T = 2^D - 1."""
+    pins = Pins(params, avg_log2=0, gate_hold=2, pre_guard=2)
+    pins.start()
+    pins.samples([5, 6])
+    pins.idle(8)
+    base = pins.now
+    letters = {letter: base + index for index, letter in enumerate("abcdefghij")}
+    pins.samples([1, 2, 3, 4, 5, 6, 7, 8, 9, 10], trig=[4])
+    pins.idle(6)
+    rows = snapshots(params, pins.lines)
+    want = {
+        "s1": ". a b c d e f g h i j . .",
+        "entry1": ". . a b c d e* f* g* h i j .",
+        "entry2": ". . . a b c d* e* f* g* h i j",
+        "s2": ". . . . a b c* d* e* f* g* h i",
+    }
+    hold = table_ints("0 0 0 0 0 0 2 1 0 0 0 0 0")
+    out_valid = table_ints("0 0 0 0 0 1 1 1 1 1 1 1 1")
+    out_admitted = table_ints("0 0 0 0 0 1 1 0 0 0 0 0 1")
+    out_trig = table_ints("0 0 0 0 0 0 0 0 0 1 0 0 0")
+    for column in range(13):
+        row = rows[base + column]
+        s1 = table_slots(want["s1"], letters)[column][0]
+        check(row["s1"] == s1, f"trigger table cycle {column}: s1 {row['s1']}, table {s1}")
+        for index, key in ((0, "entry1"), (1, "entry2")):
+            slot = table_slots(want[key], letters)[column]
+            got = row["line"][index]
+            if slot[0] is None:
+                check(got[0] is None, f"trigger table cycle {column}: {key} {got}, empty")
+            else:
+                check(got == slot, f"trigger table cycle {column}: {key} {got}, table {slot}")
+        slot = table_slots(want["s2"], letters)[column]
+        got = row["s2"]
+        check(got[0] == slot[0] and (slot[0] is None or got[1] == slot[1]),
+              f"trigger table cycle {column}: s2 {got}, table {slot}")
+        check(row["hold"] == hold[column], f"trigger table cycle {column}: hold {row['hold']}")
+        out = row["out"]
+        check(out["out_valid"] == out_valid[column] and out["out_admitted"]
+              == out_admitted[column] and out["out_trig"] == out_trig[column],
+              f"trigger table cycle {column}: outputs {out}")
+    withdraws = [c for c, row in enumerate(rows) if row["events"]["withdraw"]]
+    check(withdraws == [base + 5], f"trigger table: withdraw in cycles {withdraws}")
+    compare(params, pins.lines, "trigger table")
+
+
+def check_selfgate_table(params):
+    """Self-gating, G = 1, H = 1, N = 1, T = 10, the window holding 100, 100."""
+    if params.data_max < 130:
+        return
+    a = params.avg_log2_max
+    pins = Pins(params, avg_log2=1, gate_threshold=10, gate_hold=1, pre_guard=1)
+    pins.start()
+    pins.samples([100, 100])
+    pins.idle(8)
+    base = pins.now
+    pins.samples([104, 98, 130, 110, 101, 100])
+    pins.idle(8)
+    rows = snapshots(params, pins.lines)
+    letters = {str(value): base + index for index, value in
+               enumerate([104, 98, 130, 110, 101, 100])}
+    s_row = table_ints("200 200 200 200 204 204 204 204 205 201 201")
+    hold = table_ints("0 0 0 0 1 0 0 0 0 0 0")
+    entry1 = table_slots(". . 104 98 130* 110* 101 100 . . .", letters)
+    s2 = table_slots(". . . 104 98* 130* 110* 101 100 . .", letters)
+    out_data = table_ints(". . . . 4 -4 28 8 -1 -2 .")
+    out_admitted = table_ints(". . . . 1 0 0 0 1 1 .")
+    mean_out = [None] * 4 + [Fraction(v) for v in ("100", "102", "102", "102", "102", "102.5",
+                                                   "100.5")]
+    for column in range(11):
+        row = rows[base + column]
+        check(row["S"] == s_row[column] and row["full"] == 1,
+              f"self-gating table cycle {column}: S {row['S']}, table {s_row[column]}")
+        check(row["hold"] == hold[column], f"self-gating table cycle {column}: hold")
+        got = row["line"][0]
+        if entry1[column][0] is None:
+            check(got[0] is None, f"self-gating table cycle {column}: entry 1 {got}")
+        else:
+            check(got == entry1[column], f"self-gating table cycle {column}: entry 1 {got}")
+        if s2[column][0] is not None:
+            check(row["s2"] == s2[column], f"self-gating table cycle {column}: s2 {row['s2']}")
+        out = row["out"]
+        if out_data[column] is not None:
+            check(out["out_valid"] == 1 and out["out_data"] == out_data[column]
+                  and out["out_admitted"] == out_admitted[column],
+                  f"self-gating table cycle {column}: outputs {out}")
+        if mean_out[column] is not None:
+            check(Fraction(out["baseline_value"], 1 << a) == mean_out[column],
+                  f"self-gating table cycle {column}: baseline_value {out['baseline_value']}")
+    gated = [row["events"]["withdraw"]["pin_cycle"] - base for row in rows
+             if row["events"]["withdraw"]]
+    check(gated == [2], f"self-gating table: withdraws at samples {gated}")
+    compare(params, pins.lines, "self-gating table")
+
+
+def check_fill_tables(params):
+    """N = 0, G = 0, H = 0 (samples 10, 20, 25, gap, 30) and the 2^N-th admission at N = 2
+    (samples 4 .. 24), both from reset, T = 2^D - 1."""
+    if params.data_max < 30:
+        return
+    a = params.avg_log2_max
+    one = 1 << a
+    pins = Pins(params, avg_log2=0)
+    pins.start()
+    base = pins.now
+    pins.samples([10, 20, 25, None, 30])
+    pins.idle(4)
+    rows = snapshots(params, pins.lines)
+    want = {
+        "full": "0 0 0 1 1 1 1 1",
+        "out_valid": "0 0 0 1 1 1 0 1",
+        "out_data": "0 0 0 10 10 5 5 5",
+        "restored_ok": "0 0 0 0 1 1 0 1",
+        "baseline_valid": "0 0 0 0 1 1 1 1",
+        "baseline_value": "0 0 0 0 10 20 25 25",
+    }
+    for column in range(8):
+        row = rows[base + column]
+        check(row["full"] == table_ints(want["full"])[column], f"N = 0 table cycle {column}: full")
+        for name in ("out_valid", "out_data", "restored_ok", "baseline_valid"):
+            check(row["out"][name] == table_ints(want[name])[column],
+                  f"N = 0 table cycle {column}: {name} {row['out'][name]}")
+        check(row["out"]["baseline_value"] == table_ints(want["baseline_value"])[column] * one,
+              f"N = 0 table cycle {column}: baseline_value {row['out']['baseline_value']}")
+    compare(params, pins.lines, "N = 0 table")
+
+    pins = Pins(params, avg_log2=2)
+    pins.start()
+    base = pins.now
+    pins.samples([4, 8, 12, 16, 20, 24])
+    pins.idle(4)
+    rows = snapshots(params, pins.lines)
+    k_row = table_ints(". . 0 1 2 3 4 5 .")
+    s_row = table_ints("0 0 0 4 12 24 40 56 72")
+    out_data = table_ints("0 0 0 4 8 12 16 10 10")
+    restored = table_ints("0 0 0 0 0 0 0 1 1")
+    value = table_ints("0 0 0 0 1 3 6 10 14")
+    for column in range(9):
+        row = rows[base + column]
+        if k_row[column] is not None:
+            check(row["K"] == k_row[column], f"2^N-th table cycle {column}: K {row['K']}")
+        check(row["S"] == s_row[column], f"2^N-th table cycle {column}: S {row['S']}")
+        out = row["out"]
+        check(out["out_data"] == out_data[column] and out["restored_ok"] == restored[column]
+              and out["baseline_valid"] == restored[column]
+              and out["baseline_value"] == value[column] * one,
+              f"2^N-th table cycle {column}: outputs {out}")
+    compare(params, pins.lines, "2^N-th admission table")
+
+
+def check_flush_table(params):
+    """Flush in cycle t with sample d, G = 1 before, window full: the samples of cycles
+    t - 2 .. t dropped, baseline_valid until t + 2, the first new output in t + 4 + G'."""
+    for new_guard in (0, 2):
+        pins = Pins(params, avg_log2=1, pre_guard=1)
+        pins.start()
+        pins.samples([3, 4, 5, 6, 7, 8])
+        t = pins.now + 3
+        pins.samples([9, 10, 11])         # a, b, c: pins t - 3 .. t - 1
+        pins.static["pre_guard"] = new_guard
+        pins.cycle(flush=1, in_valid=1, in_data=12)
+        pins.samples([13, 14, 15])
+        pins.idle(8)
+        outputs, _, record = compare(params, pins.lines, f"flush table G' {new_guard}")
+        fates = {sample["cycle"]: sample.get("fate") for sample in record["samples"]}
+        check(fates.get(t - 3) == "out" and all(fates.get(c) == "dropped"
+                                                for c in (t - 2, t - 1)),
+              f"flush table: fates {fates}")
+        check(t in record["discarded"], "flush table: the flush clock's sample is discarded")
+        valid = [outputs[c]["out_valid"] for c in range(t + 1, t + 5 + new_guard)]
+        check(valid == [1] + [0] * (2 + new_guard) + [1],
+              f"flush table G' {new_guard}: out_valid t+1 .. {valid}")
+        check(outputs[t + 2]["baseline_valid"] == 1 and outputs[t + 3]["baseline_valid"] == 0
+              and outputs[t + 3]["baseline_value"] == 0,
+              "flush table: baseline_valid through t + 2, 0 from t + 3")
+        check(outputs[t + 4 + new_guard]["restored_ok"] == 0
+              and outputs[t + 4 + new_guard]["out_data"] == 13,
+              "flush table: the first new sample leaves unrestored")
+
+
+def check_reset_table(params):
+    """Reset release: capture of the pins of r+1 (clamped here), config_error from r+3, the
+    sample of r+1 out in r+4+G unrestored; a flush at r+1 makes one capture and drops that
+    sample; a reset mid-stream clears every output at once."""
+    for guard in (0, 1, 3):
+        pins = Pins(params, avg_log2=params.avg_log2_max + 1, pre_guard=guard)
+        pins.start()
+        r1 = pins.now
+        pins.samples([7, 8, 9])
+        pins.idle(8)
+        outputs, _, record = compare(params, pins.lines, f"reset table G {guard}")
+        g = min(guard, params.pre_guard_max)
+        check(all(outputs[c]["config_error"] == 0 for c in range(r1 + 2))
+              and outputs[r1 + 2]["config_error"] == 1, "reset table: config_error from r+3")
+        first = [c for c in range(len(outputs)) if outputs[c]["out_valid"]][0]
+        check(first == r1 + 3 + g and outputs[first]["out_data"] == 7
+              and outputs[first]["restored_ok"] == 0, f"reset table: first output {first}")
+        check(len(record["segments"]) == 1, "reset table: one capture")
+    pins = Pins(params, avg_log2=1)
+    pins.start()
+    pins.cycle(flush=1, in_valid=1, in_data=5)
+    pins.samples([6, 7])
+    pins.idle(6)
+    outputs, _, record = compare(params, pins.lines, "reset table, flush at r+1")
+    check(len(record["segments"]) == 1 and len(record["discarded"]) == 1,
+          "reset table: a flush at r+1 is the same capture")
+    check([outputs[c]["out_data"] for c in range(len(outputs)) if outputs[c]["out_valid"]]
+          == [6, 7], "reset table: the flush clock's sample is not output")
+    # Reset mid-stream.
+    pins = Pins(params, avg_log2=0, gate_threshold=0)
+    pins.start()
+    pins.samples([params.data_max, params.data_min, 1, 2, 3])
+    pins.cycle(rst_n=0, in_valid=1, in_data=4)
+    pins.idle(6)
+    outputs, _, _ = compare(params, pins.lines, "reset mid-stream")
+    low = [c for c, line in enumerate(pins.lines) if not line["rst_n"]][-1]
+    check(all(value == 0 for value in outputs[low].values()), "reset clears every output")
+
+
+def check_status_table(params):
+    """status_clear on the pins in cycle t clears at edge t+2; a saturation landing at edge t+2
+    wins; a clamp of a capture in cycle t with a clear in t is kept."""
+    a_max = params.data_max
+    for offset in (-1, 0, 1, 2):
+        pins = Pins(params, avg_log2=0)
+        pins.start()
+        pins.samples([params.data_min, params.data_min])
+        pins.idle(4)
+        sat_pins = pins.now
+        pins.samples([a_max])            # restored against data_min: saturates high
+        clear_at = sat_pins + 3 - 2 + offset
+        while pins.now < clear_at + 6:
+            pins.cycle(status_clear=int(pins.now == clear_at))
+        outputs, _, _ = compare(params, pins.lines, f"status table offset {offset}")
+        out_cycle = sat_pins + 3
+        check(outputs[out_cycle]["out_sat"] == 1, "status table: the sample saturates")
+        after = outputs[clear_at + 3]["sat_sticky"]
+        check(after == int(offset <= 0), f"status table offset {offset}: sat_sticky {after}")
+        if offset == 0:
+            check(all(outputs[c]["sat_sticky"] for c in range(out_cycle, clear_at + 5)),
+                  "status table: the set landing at the clearing edge wins")
+        if offset > 0:
+            check(outputs[clear_at + 2]["sat_sticky"] == 0, "status table: cleared at t+2")
+    pins = Pins(params, pre_guard=params.pre_guard_max + 1)
+    pins.start(status_clear=0)
+    pins.idle(4)
+    pins.cycle(flush=1, status_clear=1)
+    pins.idle(6)
+    outputs, _, _ = compare(params, pins.lines, "status table, clamp with a clear")
+    check(outputs[-1]["config_error"] == 1, "status table: the clamp with a clear is kept")
+
+
+# ---------------------------------------------------------------------------------------------
+# Random sessions.
+
+
+def random_session(params, rng, cycles):
+    p = params
+    pins = Pins(p)
+    widths = om.pin_widths(p)
+
+    def draw_settings():
+        values = {
+            "avg_log2": int(rng.integers(0, p.avg_log2_max + 1)),
+            "gate_threshold": int(rng.choice([0, 1, 3, min(20, p.threshold_max), p.threshold_max,
+                                              int(rng.integers(0, p.threshold_max + 1))])),
+            "gate_hold": int(rng.choice([0, 1, 3, p.hold_max,
+                                         int(rng.integers(0, min(p.hold_max, 40) + 1))])),
+            "pre_guard": int(rng.integers(0, p.pre_guard_max + 1)),
+        }
+        if rng.random() < 0.2:
+            name = str(rng.choice(["avg_log2", "gate_hold", "pre_guard"]))
+            values[name] = int(rng.integers(0, 1 << widths[name]))
+        if values["avg_log2"] > 4 and rng.random() < 0.7:
+            values["avg_log2"] = int(rng.integers(0, 5))
+        return values
+
+    pins.start(**draw_settings())
+    level = int(rng.integers(p.data_min // 2, p.data_max // 2))
+    valid = 0.9
+    trig_rate = 0.02
+    while pins.now < cycles:
+        choice = rng.random()
+        if choice < 0.01:
+            for _ in range(int(rng.integers(1, 4))):
+                pins.cycle(rst_n=0, in_valid=int(rng.random() < 0.5))
+            pins.static.update(draw_settings())
+        elif choice < 0.03:
+            pins.static.update(draw_settings())
+            for _ in range(int(rng.integers(1, 3))):
+                pins.cycle(flush=1, in_valid=int(rng.random() < 0.5),
+                           in_trig=int(rng.random() < 0.3),
+                           status_clear=int(rng.random() < 0.2))
+        elif choice < 0.05:
+            valid = float(rng.choice([0.3, 0.7, 0.9, 1.0]))
+            trig_rate = float(rng.choice([0.0, 0.01, 0.05, 0.2]))
+            level = int(rng.integers(p.data_min // 2, p.data_max // 2))
+        else:
+            noise = float(rng.choice([0.0, 1.0, 4.0]))
+            x = level + rng.normal(0.0, noise)
+            if rng.random() < 0.03:
+                x = float(rng.choice([p.data_min, p.data_max]))
+            x = int(min(max(round(x), p.data_min), p.data_max))
+            pins.cycle(in_valid=int(rng.random() < valid), in_data=x,
+                       in_trig=int(rng.random() < trig_rate),
+                       status_clear=int(rng.random() < 0.02))
+    return pins.lines
+
+
+def check_random(params, rng, sessions, cycles):
+    for session in range(sessions):
+        lines = random_session(params, rng, cycles)
+        compare(params, lines, f"random session {session} {params}")
+
+
+def main():
+    rng = np.random.default_rng(3100)
+    check_derived()
+    for params in (om.REDUCED, om.DEFAULT):
+        check_widths(params)
+        check_rounding(params, rng)
+        check_window(params, rng)
+        check_trigger_table(params)
+        check_selfgate_table(params)
+        check_fill_tables(params)
+        check_flush_table(params)
+        check_reset_table(params)
+        check_status_table(params)
+    check_ring_table()
+    # The smallest legal set (DATA_W 4, AVG_LOG2_MAX 1: N = 0 and 1 only, from the history
+    # registers), as the proofs use it.
+    smallest = om.Params(data_w=4, avg_log2_max=1, pre_guard_max=1, hold_max=1)
+    check_widths(smallest)
+    check_rounding(smallest, rng)
+    check_window(smallest, rng)
+    check_random(smallest, rng, 8, 800)
+    check_random(om.REDUCED, rng, 24, 1500)
+    check_random(om.DEFAULT, rng, 8, 1500)
+    if FAILURES:
+        print(f"FAIL check_model: {len(FAILURES)} failures")
+        return 1
+    print("PASS check_model: derived constants and extreme windows at both sets; rounding "
+          "(exhaustive at the reduced set) and self-gating against exact rationals; the window "
+          "against a plain sum at every N; the specification's trigger, self-gating, N = 0, "
+          "2^N-th admission, ring, flush, reset and status tables; 40 random sessions against "
+          "the sample-level reading (8 of them at DATA_W 4, AVG_LOG2_MAX 1)")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

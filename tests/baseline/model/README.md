@@ -1,0 +1,133 @@
+# Baseline restorer reference model
+
+Written from doc/baseline.rst; expected values for the baseline benches come from here, never
+from the RTL.
+
+| file | what |
+|---|---|
+| `opah_baseline_model.py` | `Block`, the cycle model of `opah_baseline`, built from one class or function per unit of the specification; `Params` with `DEFAULT` and `REDUCED` |
+| `check_model.py` | the independent reading at sample level (every sample's withdraw, hold and admission decision in pins-cycle terms, the window as a plain list, its mean as an exact `Fraction`, the restored value by rounding that fraction half up), checks of the cycle model against it, the derived constants, the extreme windows, the specification's cycle tables, random sessions |
+| `gen_vectors.py` | plays every case of `tests/baseline/cases/` through the model at one parameter set, checks it against `check_model.py`, writes `<case>.vec`, `<case>.sum`, the drift cases' `<case>.ref`, and prints the SUMMARY lines (`summary.txt`) |
+| `bench.mk` | `test-baseline-model`, `baseline-vectors`, `BASELINE_VECTOR_CASES` |
+
+`make test-baseline-model` runs `check_model.py`, writes the vectors of every case at both
+parameter sets (each case is checked against the sample-level reading while it is written) and
+fails unless every case has its `.vec` and `.sum` in both folders, out_valid follows in_valid by
+exactly G + 3 clocks in every output of every case (`latency=3..3`), and the drift cases
+(`drift_ramp`, `drift_sine`) have their `.ref` and a measured `max_baseline_dev`; it prints those
+deviations. `make baseline-vectors` writes the vectors only: `$(BUILD)/baseline/vectors/`
+(default parameters) and `$(BUILD)/baseline/vectors_reduced/` (the Makefile's
+`baseline_REDUCED`, which must equal the model's `REDUCED`: gen_vectors.py refuses another set).
+
+`check_model.py` checks: the derived constants against the specification's table at both sets and
+that every setting pin holds max + 1; the extreme windows (2^A samples of -2^(D-1) give S at S_W's
+lower end, b, x 2^A - b and the restore sum within their widths at every N, q within D + 1 bits,
+also through the window unit over 3 x 2^A full-scale admissions); the restore formula against the
+exact rational x - S / 2^N rounded half up (exhaustive over x and S at every N at the reduced set,
+random and at the exact halves at the default) and the self-gating test against abs(x - S / 2^N) >
+T; the window unit against a plain list of its admitted samples at every N with admissions every
+clock, every other clock, at random with restarts, full scale of both signs, and restarts with a new
+N over an old ring (the ring's words carry tags, so a stale word or a read of the word being written
+raises); the ring table at N = 2 (write at odd, read at even admissions, the leaving sample and its
+source, admissions back to back and with gaps); the trigger table (G = 2, H = 2), the self-gating
+table (G = 1, H = 1, N = 1, T = 10), the N = 0 and 2^N-th admission tables, the flush table (G' = 0
+and 2), the reset table (capture of r+1, clamp visible in r+3, first output in r+4+G, a flush at
+r+1, a reset mid-stream), the status rule (clear two cycles before the set edge, in it, after it; a
+clamp with a clear in its own clock); and 40 random sessions (resets, flushes, gaps, triggers, out-
+of-range settings) against the reading. The widths, rounding, window and 8 of the random sessions
+also run at the smallest legal set, DATA_W 4, AVG_LOG2_MAX 1 (N = 0 and 1 only, x' from the history
+registers). The N = 0 and 2^N-th admission tables are played with T = 2^D - 1, as their captions
+state.
+
+## Model interface
+
+- `Params(data_w, avg_log2_max, pre_guard_max, hold_max)` with the derived constants of
+  `opah_baseline_pkg` (`s_w`, `diff_w`, `n_w`, `g_w`, `h_w`, `avg_pin_w`, `guard_pin_w`,
+  `hold_pin_w`, `ring_samples`, `ram_depth`, `ram_width`, `latency_extra`), `derived()` by the
+  package's names, `generics()`; `DEFAULT` and `REDUCED`; `pin_widths(params)` and
+  `output_widths(params)` give every port's width.
+- Units: `capture(params, avg_log2, gate_threshold, gate_hold, pre_guard) -> (Working, clamped)`;
+  `exceeds(params, x, b, T)` (abs(x 2^A - b) > T 2^A, DIFF_W checked); `Gate` (`step` gives
+  withdraw, admit, self-gate, held; the hold counter); `Guard` (PRE_GUARD_MAX entries, the tap at
+  G, the decision slot s2); `Window` (`step(admit, x, N, restart, epoch)`: the ring in RAM_DEPTH
+  words of two with tags, the combining register, the RAM read data, read and odd registers, the
+  history registers, S, b, the fill count; `trace` the write, read and leaving sample of the last
+  clock); `restore(params, x, full, b) -> (out_data, out_sat)`.
+- `Block(params).step(pins) -> outputs`: `pins` a dict of input port names (missing ones 0,
+  `rst_n` 1; `in_data` signed or as two's complement), the result a dict of the output port names
+  as they are in that cycle (flop outputs after the edge that starts it; reset values while
+  `rst_n` is low). After each step `block.events` tells what the clock did: the capture (working
+  set, clamp), the output registered at the edge (pins cycle, G, x, b, full), the admission (index,
+  leaving sample, its source), the withdraw (trigger or self-gate, with or without a sample, in a
+  hold), the s1 slot's admit mark and hold, the line's samples cleared, the samples dropped by a
+  flush and the one discarded in a flush clock, the hold counter after the edge.
+  `play(params, lines) -> (outputs, events)` runs a list of pin dicts.
+- `check_model.golden(params, lines) -> (outputs, record)`: the same outputs from the
+  sample-level reading, and the record: the epochs, every segment (capture) with its working
+  values and clamp and its samples, every sample with its decision (self_gate, held, withdrawn,
+  admit), its window (full, b), its restored value and saturation and its fate (out with its
+  output cycle, dropped by a flush, cut by a reset or the end), every withdraw, the discarded and
+  unregistered samples, the clamps. `check_model.compare(params, lines, label)` compares the two
+  in every cycle.
+
+## Vector format
+
+One file per case, `<case>.vec`. Lines starting with `#` are comments: the generator and case with
+its seed, `# params DATA_W=.. AVG_LOG2_MAX=.. PRE_GUARD_MAX=.. HOLD_MAX=..`, `# SUMMARY ...`, and
+`# fields ...`. Each other line is one clock cycle: 20 hexadecimal fields separated by one space,
+each ceil(width / 4) digits of its port (signed fields two's complement at the port's width):
+
+```
+rst_n in_data in_valid in_trig flush status_clear avg_log2 gate_threshold gate_hold pre_guard
+out_data out_valid out_sat out_trig out_admitted restored_ok baseline_valid baseline_value
+sat_sticky config_error
+```
+
+The first 10 are driven just after the rising edge that starts the cycle (setting pins at
+AVG_PIN_W, DATA_W, HOLD_PIN_W and GUARD_PIN_W bits); the last 10 are the expected outputs in that
+cycle, sampled just before the next rising edge. Every output is expected in every cycle (out_data
+and out_sat hold while out_valid is low). Clocks without a sample carry a stray `in_data` value.
+
+`<case>.ref` (drift cases only): the header comments, then one line per output sample in order
+(one per out_valid cycle of the `.vec`): the injected true baseline at the cycle that sample was
+on the pins, a signed decimal integer in baseline_value's units (2^-A LSB), rounded half up. The
+deviation is max abs(baseline_value - ref) / 2^A over the output samples with restored_ok high.
+
+## Summary
+
+`<case>.sum` holds one line `SUMMARY <case> key=value ...`, also in the `.vec` (and `.ref`)
+header and in `summary.txt` of the folder:
+
+| key | meaning |
+|---|---|
+| cycles, inputs | clocks, in_valid clocks on the pins |
+| samples, outputs | out_valid clocks (the specification's `samples`; `outputs` the same count) |
+| admitted, restored, first_restored | out_admitted clocks, restored_ok clocks, the first cycle with restored_ok (or none) |
+| saturated, sat_high, sat_low | out_valid clocks with out_sat; at the top and at the bottom end |
+| latency, guard | out_valid cycle minus the sample's pins cycle minus its G (min..max over every output: 3..3), and G of those samples |
+| captures, clamps, n_values | settings captures (reset releases and flushes), captures that clamped, the N values captured |
+| triggers, trig_in_gap, self_gates, retriggers | registered triggers (not in a flush clock), those without a sample, self-gating samples, withdraws while the hold was running |
+| held, withdrawn, out_trig | output samples held by the hold; output samples withdrawn (not held) by a later trigger or self-gate or their own; out_trig clocks |
+| dropped, discarded, cut, in_reset | samples in flight at a flush; samples in a flush clock; registered but cut by a reset or the end of the pins; not registered (reset and release clocks) |
+| max_baseline_dev, dev_samples | drift cases: the largest abs(baseline_value - ref) / 2^A in LSB (four decimals) over the restored output samples, and their count; `none` and 0 in the other cases |
+
+## Cases
+
+Every case runs at both sets. Levels are mostly fractions of full scale (2^(D-1) - 1), so a case
+scales with DATA_W (the hand-made sequences at the threshold's edge and of the T = 0 probe use small
+integers that fit both sets); pulse shapes (a linear leading edge of 4 samples and an exponential
+decay of 8 at the defaults, 2 and 2 at the reduced set, triggered on the first sample above half the
+amplitude) and holds follow the set (HOLD_MAX 15 at the reduced set). Noise is Gaussian from the
+case's seeded generator.
+
+`const_noise`, `drift_ramp`, `drift_sine`, `pulses_trig`, `pulses_selfgate` (with the threshold's
+edge: abs(x - b) = T admitted, T + 1 gated), `withdraw`, `n_zero` (N = 0 and 1), `n_max`,
+`full_scale`, `valid_gaps`, `flush_mid`, `reset_mid`, `settings`, `status_race`, `random`: each
+file's docstring says what it drives; most have a `check` of their own on the record.
+
+Last run (`make test-baseline-model`): 15 cases, 39,329 cycles at the default set and 10,508 at
+the reduced set, about 7 s; out_valid G + 3 clocks after in_valid in every output; the largest
+deviation of baseline_value from the true baseline 33.3564 LSB (drift_ramp) and 182.1064 LSB
+(drift_sine) at the default set, 0.6250 and 0.7500 LSB at the reduced set. The default figures
+are the window's lag on the drift while pulses hold it (about 80 to 110 clocks a pulse, at slopes
+of 0.32 and up to 1.5 LSB a clock); the specification sets no target for them and prints them.
