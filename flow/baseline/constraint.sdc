@@ -1,0 +1,28 @@
+# Timing constraints of opah_baseline: one clock at 25 MHz, delays on every port, one exception.
+current_design opah_baseline
+
+set clk_period 40.0
+# Every port but clk and rst_n is synchronous to clk and is launched or captured by a flop of the
+# neighbouring block (the channel's sample and trigger source, the static setting sources, the
+# sinks of the restored stream, its baseline and the status flags). Each side of a block boundary
+# gets a fifth of the period for its clock-to-Q, buffering and chip-level wire.
+set io_fraction 0.2
+# Allowance for the jitter of the board's 25 MHz source; skew comes from the built clock tree.
+set clk_setup_uncertainty 0.4
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay [expr {$clk_period * $io_fraction}] -clock clk $data_inputs
+set_output_delay [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
+
+# A port is driven by a mid-size buffer of the neighbouring block and every output sees a few
+# cell inputs and a short chip-level wire.
+set_driving_cell -lib_cell sky130_fd_sc_hd__buf_4 -pin X $data_inputs
+set_load 0.02 [all_outputs]
+
+# rst_n reaches only the reset synchronizer's two flops, on their asynchronous clear pins:
+# assertion needs no timing and the release is resynchronized there. The synchronizer's output,
+# which clears every other flop, is timed as an ordinary recovery and removal check.
+set_false_path -from [get_ports rst_n]

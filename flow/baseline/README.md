@@ -1,0 +1,57 @@
+# Synthesis and layout of opah_baseline
+
+The baseline restorer's settings for the project's flow (`flow/README.md`): `config.mk`,
+`constraint.sdc` (the shaper's kind: 40 ns clock, a fifth of the period as input and output delay
+on every port, `rst_n` a false path into the reset synchronizer only) and `report_paths.tcl`.
+`make synth-baseline` and `make pnr-baseline` run them in `build/flow/baseline/`.
+
+## The macros
+
+At the default parameters the averaging window is a ring of 1,024 samples of 16 bits, two
+samples a 32-bit word: 512 x 32 = 16,384 bits, above the RAM wrapper's 4,096-bit limit, so it is
+two tiles of the kit's `sram_1rw1r_32_256_8_sky130` (`opah_ram_sky130_tiles`, one column of two
+rows, every bit of each word used). The flow takes the macro's views from the kit, as for the
+readout buffer (`flow/README.md`, "SRAM macros"). The macro is timed at its own SS and FF
+Liberty, which are at 1.8 V and 25 C, not at the standard cells' ss_100C_1v60 and ff_n40C_1v95.
+
+Floorplan: 900 x 900 um die, 20 um halo around each macro, macro placement by the flow. Sized
+from the synthesized area below (about 47,000 um^2 of cells beside 335,000 um^2 of macros); no
+layout has been run with it.
+
+## Paths reported on their own
+
+`report_paths.tcl` adds, at the slow corner, the worst path into each group of registers: the
+window's read register (the macro's read data, launched at the falling edge), the running sum
+and the baseline (the block's only loop: the leaving-sample select, S + x - x', and for b the
+shift by A - N), the gate's hold counter and the decision slot (the self-gating comparison of the
+s1 sample with b), and the restore stage's output registers (x 2^A + 2^(A-1) - b and the clamp).
+Synthesis names the sum and baseline registers after the window's output ports
+(`window_all_sum`, `window_all_baseline`).
+
+## Figures
+
+After synthesis (`make synth-baseline`, 2026-12-19; ideal clock, no wire parasitics, flop D and
+enable pins and the outputs only, as for the other blocks):
+
+| figure | value |
+|---|---|
+| cells | 4,242 standard cells (927 flops, 608 of them the admission line and its decision slot) and 2 macros; the report counts 4,244 instances |
+| design area | 382,673 um^2 (the two macros, 335,392 um^2, included) |
+| worst setup, slow corner | +18.36 ns, 2 cell levels: the macro's read data (launched at the falling edge, 20 ns) through the tile's read-data select into `u_window.window_rd_word_q` |
+| worst setup, fast corner | +18.99 ns, the same path |
+| worst hold | +0.678 ns slow, +0.204 ns fast (the reset synchronizer, before clock tree and hold repair) |
+
+The worst path into each group at the slow corner (`report_paths.tcl`):
+
+| registers | slack | arrival | cell levels |
+|---|---|---|---|
+| window read register, `window_rd_word_q` | +18.36 ns | 20.92 ns (launched at the falling edge, 20 ns) | 2 |
+| running sum, `window_all_sum` | +29.08 ns | 10.20 ns | 22 |
+| baseline, `window_all_baseline` | +28.22 ns | 11.05 ns | 23 |
+| gate hold counter, `gate_hold_q` | +30.04 ns | 9.26 ns | 23 |
+| decision slot, `guard_s2_*` | +30.35 ns | 8.94 ns | 22 |
+| restore output registers, `out_*` | +33.23 ns | 6.03 ns | 11 |
+
+The macro's read data is registered before any arithmetic, so the half period after the falling
+edge carries only the tile's read select; every other path keeps more than 28 ns of the 40 ns
+period. Layout (`make pnr-baseline`) has not been run.
