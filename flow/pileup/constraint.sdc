@@ -1,0 +1,30 @@
+# Timing constraints of opah_pileup: one clock at 25 MHz, delays on every port, one exception.
+current_design opah_pileup
+
+set clk_period 40.0
+# Every port but clk and rst_n is synchronous to clk and is launched or captured by a flop of the
+# neighbouring block. Each side of a block boundary gets a fifth of the period for its clock-to-Q,
+# buffering and chip-level wire, which leaves the block itself 60 % of the cycle on every port path
+# (every input enters a flop directly or through the time base's clear multiplexer or the s1
+# stamp's enable, and every output is a flop output).
+set io_fraction 0.2
+# Allowance for the jitter of the board's 25 MHz source; skew comes from the built clock tree.
+set clk_setup_uncertainty 0.4
+
+create_clock -name clk -period $clk_period [get_ports clk]
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay [expr {$clk_period * $io_fraction}] -clock clk $data_inputs
+set_output_delay [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
+
+# A port is driven by a mid-size buffer of the neighbouring block and every output sees a few
+# cell inputs and a short chip-level wire.
+set_driving_cell -lib_cell sky130_fd_sc_hd__buf_4 -pin X $data_inputs
+set_load 0.02 [all_outputs]
+
+# rst_n is asynchronous. It reaches only the reset synchronizer's two flops, on their asynchronous
+# clear pins: assertion needs no timing and the release is resynchronized there, so no path from
+# the pin is timed. The synchronizer's output, which clears every other flop, starts at a clocked
+# flop and is timed as an ordinary recovery and removal check.
+set_false_path -from [get_ports rst_n]
