@@ -16,13 +16,15 @@ export TMPDIR ?= /tmp
 # The blocks. Block <b> has its top opah_<b> in rtl/, its file list rtl/opah_<b>.f (package
 # first), its Verilator waiver file rtl/opah_<b>.vlt, its specification doc/<b>.rst, its tests in
 # tests/<b>/ (block.mk), its proofs in formal/<b>/ (proofs.mk) and its flow settings in flow/<b>/.
-BLOCKS := shaper readout trapezoid cfd
+BLOCKS := shaper readout trapezoid cfd pileup baseline
 
 # A reduced parameter set per block, run by lint, elab and the benches, so the parameters are real.
 shaper_REDUCED := DATA_W=8 COEF_W=12 COEF_FRAC=10 GUARD_W=4 SECTIONS=2
 readout_REDUCED := DATA_W=8 BUF_SAMPLES=64 PRE_MAX=7 POST_MAX=15 MAX_EVENT=32 DESC_DEPTH=4 COUNT_W=4
 trapezoid_REDUCED := DATA_W=8 RISE_MAX=8 FLAT_MAX=8 DECAY_W=12 DECAY_FRAC=4 ENERGY_W=12 PEAK_MAX=31
 cfd_REDUCED := DATA_W=8 DELAY_MAX=4 FRACTION_W=4 FINE_W=4 WINDOW_MAX=15 MISSED_W=4 TIME_W=48
+pileup_REDUCED := WINDOW_MAX=15 HOLDOFF_MAX=15 COUNT_W=6 TIME_W=48
+baseline_REDUCED := DATA_W=8 AVG_LOG2_MAX=3 PRE_GUARD_MAX=3 HOLD_MAX=15
 
 # Simulation models of hard macros a block instantiates, read by lint and elab after its sources
 # (the layout flow takes the kit's views instead).
@@ -30,6 +32,8 @@ shaper_MODELS :=
 readout_MODELS := tests/common/sram_1rw1r_32_256_8_sky130.sv
 trapezoid_MODELS := tests/common/sram_1rw1r_32_256_8_sky130.sv
 cfd_MODELS :=
+pileup_MODELS :=
+baseline_MODELS := tests/common/sram_1rw1r_32_256_8_sky130.sv
 
 # The RTL folder compiled; a copy of rtl/ with a planted fault can be put in its place.
 RTL_DIR ?= rtl
@@ -129,7 +133,9 @@ test:
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
+# A block without benches fails: an empty list is never a pass.
 $(addprefix test-block-,$(BLOCKS)): test-block-%:
+	@[ -n "$(strip $($*_TESTS))" ] || { echo "test-block-$*: no benches listed"; echo "0 passed, 1 failed"; exit 1; }
 	@$(call run_benches,$($*_TESTS))
 
 # Yosys reads a whole block at its default and reduced parameters and fails on any latch,

@@ -3,7 +3,7 @@
 # a survivor or a bad row. mutants-top, outside CI: every row against the block's top-level bench.
 # A block of BLOCKS with no table yet fails both unless it is listed here; a listed block is
 # reported as not run. The companion blocks have no table yet.
-MUTANTS_PENDING := readout trapezoid cfd
+MUTANTS_PENDING := readout trapezoid cfd pileup baseline
 MUTANT_RUNNER := tests/mutants/run_mutants.sh
 # mutants-top builds the top bench twice per mutant: two mutants at once, three Verilator jobs each.
 MUTANT_TOP_PARALLEL := 2

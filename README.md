@@ -12,8 +12,8 @@ at reset release and on flush.
 | readout | `opah_readout` | `doc/readout.rst` | zero-suppressing readout buffer: keeps PRE samples before and POST after each trigger in a ring of SRAM macro tiles, extends the window on retriggers up to MAX_EVENT, drops whole events when the host reads too slowly, and streams each event (header, 48-bit stamp, samples two a word) over a back-pressured 32-bit interface |
 | trapezoid | `opah_trapezoid` | `doc/trapezoid.rst` | trapezoidal energy filter with pole-zero correction (recursive form after Jordanov and Knoll), exact modular accumulators, output scaling with saturation, and the energy taken at a programmable peaking delay after each trigger |
 | cfd | `opah_cfd` | `doc/cfd.rst` | constant-fraction timing discriminator: c(n) = f x(n) - x(n-D), arming, crossing and window, and the sub-sample time from a pipelined non-restoring divider that takes a new crossing every clock |
-
-Not built yet: the pile-up rejector and the baseline restorer.
+| pileup | `opah_pileup` | `doc/pileup.rst` | pile-up rejector: one decision per trigger (piled up when another trigger lies within PRE_WINDOW before or POST_WINDOW after it, vetoed while `veto` or its hold-off is on) with the trigger's 48-bit stamp, POST_WINDOW + 4 clocks after the trigger; a per-clock record line gives the fixed latency; real time, live time and the trigger counts on saturating counters |
+| baseline | `opah_baseline` | `doc/baseline.rst` | baseline restorer: the exact mean of the last 2^N admitted samples (a running sum over a window of SRAM macro tiles), admission gated by trigger hold, self-gating on abs(x - baseline) and a PRE_GUARD-deep line from which a trigger withdraws the samples before it; the restored sample rounded half up and saturated, PRE_GUARD + 3 clocks after its input |
 
 Shared units, listed in the file list of every block that uses them: `opah_reset_sync`,
 `opah_sticky`, `opah_sat_counter`, `opah_timebase`, `opah_booth_pp`, `opah_csa_3to2`,
@@ -119,6 +119,26 @@ the figure was written here.
 | amplitude walk, CR-RC^4 pulse, peaking time 8 samples, 1:20 amplitudes, D = 3, f = 0.5 | at most 0.05 sample | 0.00029 sample, both polarities | `make test` (`test-cfd-top`) |
 | timing at 25 MHz | no negative slack | +22.42 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis | `make synth-cfd` |
 
+### pileup
+
+| target | requirement | last measured | measured by |
+|---|---|---|---|
+| one decision per trigger, in order | exactly one | 16,376 + 4,970 triggers decided once each in trigger order over 20 cases at the default and the reduced set; every trigger dropped by a flush or a reset as the model's trigger list | `make test` (`test-pileup-top`) |
+| decision latency | fixed, POST_WINDOW plus a small constant | POST + 4 clocks for every decision (4 to 1,027 clocks at the defaults), measured from the trigger's pins cycle | `make test` (`test-pileup-top`) |
+| decisions and counters exact | every output every cycle as the model | all 20 cases at both sets, also against the rules rebuilt from the pins by the bench | `make test` (`test-pileup-top`) |
+| accepted fraction, random trigger trains | printed beside the model's | 0.7987, 0.3249, 0.0297 of the non-vetoed decisions at p = 0.02, 0.1, 0.3 a clock (model the same; (1 - p)^(PRE + POST) 0.8171, 0.3487, 0.0282) | `make test` (`test-pileup-top`) |
+| timing at 25 MHz | no negative slack | +29.42 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis | `make synth-pileup` |
+
+### baseline
+
+| target | requirement | last measured | measured by |
+|---|---|---|---|
+| throughput | one sample per clock | 1.000 outputs per sample (32,247 + 8,909 samples out at the default and reduced sets, runs of up to 3,200 back-to-back clocks) | `make test` (`test-baseline-top`) |
+| latency | PRE_GUARD plus at most 3 clocks, fixed | PRE_GUARD + 3 clocks for every sample, PRE_GUARD 0 to 31 | `make test` (`test-baseline-top`) |
+| bit-exact against the model | every output every cycle | all 15 cases at both sets | `make test` (`test-baseline-top`) |
+| baseline against the injected drift | printed beside the model's | largest deviation 33.36 LSB (ramp) and 182.11 LSB (sine) at the defaults, 0.625 and 0.750 LSB at the reduced set, each the model's figure (Known issues) | `make test` (`test-baseline-top`) |
+| timing at 25 MHz | no negative slack | +18.36 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis with the two macros | `make synth-baseline` |
+
 ### Proofs and coverage, every block
 
 | block | proofs in `make formal` (`formal-slow`) | lines | branches | flop-bit toggles | cover points |
@@ -127,13 +147,16 @@ the figure was written here.
 | readout | 12 (2) | 100 % (399/399) | 100 % (172/172) | 67.3 % (863/1282), below the 90 % target: Known issues | 32/32 |
 | trapezoid | 25 (1) | 100 % (267/267) | 100 % (111/111) | 100.0 % (4553/4554) | 27/27 |
 | cfd | 15 (0) | 100 % (251/251) | 100 % (102/102) | 96.2 % (1498/1557) | 33/33 |
+| pileup | 7 (0) | 100 % (202/202) | 100 % (85/85) | 98.7 % (4348/4407) | 39/39 |
+| baseline | 15 (1) | 100 % (254/254) | 100 % (100/100) | 100 % (960/960) | 28/28 |
 
 Proofs: `make formal` (each block's `formal/<b>/README.md` gives every proof's parameters,
 engine, time and the planted faults it was shown to catch). Coverage: `make coverage`; targets
 90 % of lines and branches (the requirement for every block) and 90 % of flop-bit toggles (the
 shaper's release requirement, applied to every block); the excluded flop bits, each with its
-reason, are in `tests/<b>/coverage_exclusions.txt` (for readout and cfd: the time base's and
-the stamps' bits 16 to 47, which no bench of sensible length can move).
+reason, are in `tests/<b>/coverage_exclusions.txt` (for readout, cfd and pileup: the time base's
+and the stamps' bits 16 to 47, which no bench of sensible length can move; for pileup also the
+counters' bits 16 to 31).
 
 ## Shaper release 1.0
 
@@ -185,8 +208,9 @@ issues.
 - The mutant table is tied to the current RTL line numbers. The companion blocks have no mutant
   table yet: `make mutants` reports them as not run (`MUTANTS_PENDING` in
   `tests/mutants/mutants.mk`).
-- No layout of the companion blocks: readout, trapezoid and cfd have been synthesized only
-  (`make synth-<b>`); their floorplans are sized from the synthesized area and untried.
+- No layout of the companion blocks: readout, trapezoid, cfd, pileup and baseline have been
+  synthesized only (`make synth-<b>`); their floorplans are sized from the synthesized area and
+  untried.
 - The SRAM macro is timed with the kit's SS and FF Liberty, which are at 1.8 V and 25 C, not at
   the standard cells' corners (ss_100C_1v60, ff_n40C_1v95): the nearest the kit has. The kit's
   LEF of the macro names its layers `m1` .. `m4`; the flow reads a copy with the platform's layer
@@ -217,9 +241,29 @@ issues.
   measures flat-top span and tail, not the deviation from the pulse amplitude, which only the
   model reports.
 - The companion blocks' top benches share their text helpers and summary-file reader
-  (`tests/common/tb_text_pkg.sv`) but still repeat one another's vector-file reader, driver,
-  monitor and scoreboard shapes (each over its own pin list), and one block's formal harnesses
-  repeat its instantiation.
+  (`tests/common/tb_text_pkg.sv`), their vector-file reader, cycle timing and plusarg helpers
+  (`tests/common/tb_vector_pkg.sv`) and their clock, power-on reset pulse and cycle watchdog
+  (`tests/common/tb_bench_clock.sv`), but still repeat one another's shapes over their own pin
+  lists: the pin struct with the field widths and the unpacking handed to the shared reader, the
+  interface, driver, monitor and scoreboard, the block instantiation and the per-cycle play loop;
+  the readers of the other per-case files (`.ref`, `.trig`) each keep their own open, comment and
+  parameter-line handling; and one block's formal harnesses repeat its instantiation.
 - CFD: the walk target is measured on noiseless pulses only; at the reduced parameter set the
   walk is printed, not checked. `time_gap` (in_valid low between the two interpolated samples) is
   an output the specification adds.
+- Pileup: the proofs run at WINDOW_MAX 15 (the reduced set) and 5 with lemmas that read about
+  twenty internal registers by name, and at 3 on the pins alone; the default set (1,023-clock
+  windows, 32-bit counters) is run by the benches, not proved. `config_error` and the clamp are
+  proved only through their effect on decisions; the counters' saturation cover points are
+  reached at the reduced set (COUNT_W 6) only.
+- Pileup: the accepted fraction of the random trigger trains is printed beside the model's and
+  beside (1 - p)^(PRE + POST); the trains carry a light random veto and run a few thousand
+  clocks, so the measured fraction sits up to 0.024 from that formula. No target applies to it.
+- Baseline: the drift cases' largest deviation of the baseline from the injected one at the
+  defaults (33.4 LSB for the ramp, 182.1 for the sine) comes from the baseline held through each
+  pulse's hold (80 to 110 clocks) while the injected drift moves 0.3 to 1.5 LSB a clock; the
+  figure equals the model's and no target applies to it. A slower drift case is not written.
+- Baseline: the proofs run with the window as a flop array at 2 to 16 samples (the slow task at
+  16); none reads the macro model, and the window at its default 1,024 samples is checked by the
+  benches (`test-baseline-window`, `test-baseline-top`). The gate's self-gating and the settings'
+  clamps are checked by benches and checkers, not proved.

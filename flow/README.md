@@ -31,6 +31,24 @@ extraction. A report that could not be written fails the target too.
 A layout takes hours and the flow reads the sources at synthesis only; to keep editing while it
 runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr-<block>`).
 
+## Blocks
+
+The last synthesis of each block (`make synth-<block>`, ideal clock, before placement); the
+block's README has the paths and the layout's status.
+
+| block | settings and figures | macros | cells | worst setup, slow / fast | worst hold, slow / fast |
+|---|---|---|---|---|---|
+| shaper | `flow/shaper/README.md` | none | 44,776 | +18.01 ns / +30.52 ns | +0.678 ns / +0.204 ns |
+| readout | `flow/readout/README.md` | 4 | 7,086 | +16.86 ns / +18.55 ns | +0.678 ns / +0.204 ns |
+| trapezoid | `flow/trapezoid/README.md` | 2 | 17,975 | +11.84 ns / +17.04 ns | +0.678 ns / +0.204 ns |
+| cfd | `flow/cfd/README.md` | none | 9,212 | +22.42 ns / +30.88 ns | +0.678 ns / +0.204 ns |
+| pileup | `flow/pileup/README.md` (`make synth-pileup`, 2026-12-19) | none | 18,881 | +29.42 ns / +30.91 ns | +0.678 ns / +0.204 ns |
+| baseline | `flow/baseline/README.md` (`make synth-baseline`, 2026-12-19) | 2 | 4,242 | +18.36 ns / +18.99 ns | +0.678 ns / +0.204 ns |
+
+Layouts (`make pnr-<block>`): the shaper's, 2026-12-19, every net routed, no detailed-route DRC
+violation, +9.54 ns setup at the slow corner and +0.214 ns hold at the fast corner after
+extraction (`flow/shaper/README.md`). No other block has been laid out.
+
 ## SRAM macros
 
 A block whose RAM wrapper becomes macro tiles at its default parameters (its `<b>_MODELS` in the
