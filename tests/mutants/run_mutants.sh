@@ -166,6 +166,9 @@ PY
   fi
   printf '%s\t%s\t%s\t%s:%s\t%s\t%ss\t%s\n' "$status" "$id" "$class" "$file" "$line" "$target" \
     "$((SECONDS - start))" "$detail" >"$dir/result"
+  # The verdict and the logs stay; the mutant's compiled objects go, or thirty builds fill the disk.
+  find "$dir" -type f \( -name '*.o' -o -name '*.a' -o -name '*.cpp' -o -name '*.h' -o -name '*.d' \
+    -o -name '*.gch' \) -delete
   echo "mutant $BLOCK/$id: $status ($((SECONDS - start)) s)"
 }
 
