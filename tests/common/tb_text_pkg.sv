@@ -1,5 +1,6 @@
 // tb_text_pkg: text helpers of the companion blocks' top-level benches, which read the reference
-// models' vector and summary files: line trimming, token counting, the summary-file reader.
+// models' vector and summary files: line trimming, token splitting and counting, the summary-file
+// reader.
 package tb_text_pkg;
 
   function automatic string trim_line(string line);
@@ -7,6 +8,22 @@ package tb_text_pkg;
     last = line.len() - 1;
     while (last >= 0 && (line[last] == "\n" || line[last] == "\r" || line[last] == " ")) last--;
     return line.substr(0, last);
+  endfunction
+
+  // The whitespace-separated tokens of a line.
+  function automatic void split_tokens(string line, ref string tokens[$]);
+    int start;
+    tokens.delete();
+    start = -1;
+    for (int index = 0; index <= line.len(); index++) begin
+      if (index == line.len() || line[index] == " " || line[index] == "\t" || line[index] == "\n"
+          || line[index] == "\r") begin
+        if (start >= 0) tokens.push_back(line.substr(start, index - 1));
+        start = -1;
+      end else if (start < 0) begin
+        start = index;
+      end
+    end
   endfunction
 
   function automatic int count_tokens(string line);

@@ -10,7 +10,8 @@ BASELINE_TOP_TB_DIR := tests/baseline/top
 BASELINE_TOP_RTL_DIR ?= $(RTL_DIR)
 BASELINE_TOP_RTL_SRC = $(patsubst $(RTL_DIR)/%,$(BASELINE_TOP_RTL_DIR)/%, \
   $(call block_src,baseline)) $(baseline_MODELS)
-BASELINE_TOP_TB_SRC := tests/common/tb_text_pkg.sv $(addprefix $(BASELINE_TOP_TB_DIR)/, \
+BASELINE_TOP_TB_SRC := $(addprefix tests/common/,tb_text_pkg.sv tb_vector_pkg.sv \
+  tb_bench_clock.sv) $(addprefix $(BASELINE_TOP_TB_DIR)/, \
   tb_opah_baseline_if.sv tb_opah_baseline_pkg.sv tb_opah_baseline.sv)
 # Every checker of the block and their binds, and the RAM wrapper's checker with its bind (both
 # the readout buffer's, listed, not copied).

@@ -10,6 +10,7 @@ module tb_opah_baseline #(
     parameter int HOLD_MAX      = opah_baseline_pkg::HOLD_MAX_DEFAULT
 );
   import tb_text_pkg::*;
+  import tb_vector_pkg::*;
   import tb_opah_baseline_pkg::*;
 
   // The specification's widths, from its definitions (value_w(v) = clog2(v + 1)).
@@ -19,13 +20,6 @@ module tb_opah_baseline #(
   localparam int GUARD_PIN_W = $clog2(PRE_GUARD_MAX + 1) + 1;
   // The model's deviation figure has four decimals.
   localparam real DeviationAgreement = 0.00005;
-  localparam realtime ClkPeriod = 40ns;
-  localparam realtime ClkHalf = ClkPeriod / 2;
-  // Inputs change this long after the rising edge; outputs are sampled this long before the next.
-  localparam realtime DriveSkew = 1ns;
-  localparam realtime SampleSkew = 1ns;
-  localparam int WATCHDOG_MARGIN = 64;
-  localparam int PRINT_LIMIT_DEFAULT = 10;
 
   logic clk;
   tb_opah_baseline_if #(
@@ -67,35 +61,8 @@ module tb_opah_baseline #(
       .config_error  (pins.config_error)
   );
 
-  initial clk = 1'b0;
-  always #(ClkHalf) clk = ~clk;
-
-  // A derived reset that starts low in simulation sees no falling edge, so edge-triggered flops
-  // would keep their random start values until the first clock edge, where in silicon a held reset
-  // clears them at once. One pulse on the synchronized reset before the first edge, while rst_n is
-  // already low, gives every flop that falling edge.
-  localparam realtime PowerOnPulse = 2ns;
-  initial begin
-    force u_dut.reset_all_rst_n = 1'b1;
-    #(PowerOnPulse);
-    force u_dut.reset_all_rst_n = 1'b0;
-    #(PowerOnPulse);
-    release u_dut.reset_all_rst_n;
-  end
-
-  // Cycle watchdog: the case must end within its own length plus a margin.
-  int unsigned watchdog_cycles;
-  int unsigned watchdog_limit;
-  initial begin
-    watchdog_cycles = 0;
-    watchdog_limit  = WATCHDOG_MARGIN;
-  end
-  always @(posedge clk) begin
-    watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles > watchdog_limit) begin
-      $fatal(1, "watchdog: %0d cycles without the end of the case", watchdog_cycles);
-    end
-  end
+  // The clock, the power-on pulse on u_dut's synchronized reset and the cycle watchdog.
+  tb_bench_clock u_clock (.clk(clk));
 
   // One count against the model's; a difference is a failure.
   function automatic bit count_differs(string case_name, string name, int unsigned measured,
@@ -151,11 +118,11 @@ module tb_opah_baseline #(
     target_meter meter;
     pin_vector_t observed;
 
-    if (!$value$plusargs("vec=%s", vec_path)) $fatal(1, "no +vec=<case>.vec given");
-    if (!$value$plusargs("ref=%s", ref_path)) $fatal(1, "no +ref=<case>.ref given");
-    if (!$value$plusargs("sum=%s", sum_path)) $fatal(1, "no +sum=<case>.sum given");
-    if (!$value$plusargs("case=%s", case_name)) $fatal(1, "no +case=<name> given");
-    if (!$value$plusargs("max_print=%d", print_limit)) print_limit = PRINT_LIMIT_DEFAULT;
+    vec_path = required_plusarg("vec", "<case>.vec");
+    ref_path = required_plusarg("ref", "<case>.ref");
+    sum_path = required_plusarg("sum", "<case>.sum");
+    case_name = required_plusarg("case", "<name>");
+    print_limit = plusarg_count("max_print", PRINT_LIMIT_DEFAULT);
     checkers_only = $test$plusargs("checkers_only");
 
     params = '{
@@ -190,7 +157,7 @@ module tb_opah_baseline #(
       ref_lines.load(ref_path);
       meter.set_references(ref_lines.values);
     end
-    watchdog_limit = vectors.cycles.size() + WATCHDOG_MARGIN;
+    u_clock.expect_cycles(vectors.cycles.size());
 
     driver.power_on();
     foreach (vectors.cycles[cycle]) begin

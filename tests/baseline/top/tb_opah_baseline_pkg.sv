@@ -33,7 +33,6 @@ package tb_opah_baseline_pkg;
     longint unsigned config_error;
   } pin_vector_t;
 
-  localparam int FIELDS_PER_LINE = 20;
   localparam string FIELD_NAMES = {
     "rst_n in_data in_valid in_trig flush status_clear avg_log2 gate_threshold gate_hold ",
     "pre_guard out_data out_valid out_sat out_trig out_admitted restored_ok baseline_valid ",
@@ -78,154 +77,60 @@ package tb_opah_baseline_pkg;
     return value < 0 ? -value : value;
   endfunction
 
-  // Reads a <case>.vec file. A missing file, a parameter line that names another parameter set, a
-  // field list in another order, and any short, long, non-hexadecimal, wrongly sized or
-  // out-of-range line are fatal.
-  class vector_file;
-    pin_vector_t cycles      [$];
-    int          line_numbers[$];
-
-    local function automatic void check_field(string path, int line_number, string name,
-                                              string token, longint unsigned value, int width);
-      int digits;
-      digits = (width + 3) / 4;
-      if (token.len() != digits) begin
-        $fatal(1, "%s:%0d: field %s '%s' has %0d digits, its port %0d bits needs %0d", path,
-               line_number, name, token, token.len(), width, digits);
-      end
-      for (int index = 0; index < token.len(); index++) begin
-        if (!((token[index] >= "0" && token[index] <= "9") ||
-              (token[index] >= "a" && token[index] <= "f") ||
-              (token[index] >= "A" && token[index] <= "F"))) begin
-          $fatal(1, "%s:%0d: field %s '%s' is not hexadecimal", path, line_number, name, token);
-        end
-      end
-      if (width < 64 && value >= (64'd1 << width)) begin
-        $fatal(1, "%s:%0d: field %s = %h does not fit %0d bits", path, line_number, name, value,
-               width);
-      end
-    endfunction
-
-    // The whitespace-separated tokens of a line.
-    local function automatic void split_tokens(string line, ref string tokens[$]);
-      int start;
-      tokens.delete();
-      start = -1;
-      for (int index = 0; index <= line.len(); index++) begin
-        if (index == line.len() || line[index] == " " || line[index] == "\t" ||
-            line[index] == "\n" || line[index] == "\r") begin
-          if (start >= 0) tokens.push_back(line.substr(start, index - 1));
-          start = -1;
-        end else if (start < 0) begin
-          start = index;
-        end
-      end
+  // Reads a <case>.vec file (tb_vector_pkg::vector_reader: every field hexadecimal, with the
+  // digits its port width takes, and within that width).
+  class vector_file extends tb_vector_pkg::vector_reader #(pin_vector_t);
+    virtual function automatic pin_vector_t unpack(longint unsigned field_values[]);
+      pin_vector_t row;
+      row.rst_n = field_values[0];
+      row.in_data = field_values[1];
+      row.in_valid = field_values[2];
+      row.in_trig = field_values[3];
+      row.flush = field_values[4];
+      row.status_clear = field_values[5];
+      row.avg_log2 = field_values[6];
+      row.gate_threshold = field_values[7];
+      row.gate_hold = field_values[8];
+      row.pre_guard = field_values[9];
+      row.out_data = field_values[10];
+      row.out_valid = field_values[11];
+      row.out_sat = field_values[12];
+      row.out_trig = field_values[13];
+      row.out_admitted = field_values[14];
+      row.restored_ok = field_values[15];
+      row.baseline_valid = field_values[16];
+      row.baseline_value = field_values[17];
+      row.sat_sticky = field_values[18];
+      row.config_error = field_values[19];
+      return row;
     endfunction
 
     function automatic void load(string path, params_t params);
-      int              file;
-      int              line_number;
-      int              fields;
-      int              widths      [FIELDS_PER_LINE];
-      string           names       [              $];
-      string           tokens      [              $];
-      string           line;
-      bit              params_seen;
-      bit              names_seen;
-      pin_vector_t     vec;
-      longint unsigned values      [FIELDS_PER_LINE];
-      widths = '{
-          1,
-          params.data_w,
-          1,
-          1,
-          1,
-          1,
-          params.avg_pin_w,
-          params.data_w,
-          params.hold_pin_w,
-          params.guard_pin_w,
-          params.data_w,
-          1,
-          1,
-          1,
-          1,
-          1,
-          1,
-          params.s_w,
-          1,
-          1
-      };
-      split_tokens(FIELD_NAMES, names);
-      file = $fopen(path, "r");
-      if (file == 0) $fatal(1, "cannot open vector file %s", path);
-      line_number = 0;
-      params_seen = 1'b0;
-      names_seen  = 1'b0;
-      while ($fgets(
-          line, file
-      ) != 0) begin
-        line_number++;
-        if (line.len() == 0 || line[0] == "\n") continue;
-        if (line[0] == "#") begin
-          if (line.len() > 9 && line.substr(0, 8) == "# params ") begin
-            if (trim_line(line) != params_line(params)) begin
-              $fatal(1, "%s:%0d: vectors for another parameter set: '%s', the bench is '%s'", path,
-                     line_number, trim_line(line), params_line(params));
-            end
-            params_seen = 1'b1;
-          end else if (line.len() > 9 && line.substr(0, 8) == "# fields ") begin
-            if (trim_line(line) != {"# fields ", FIELD_NAMES}) begin
-              $fatal(1, "%s:%0d: field list '%s' is not the bench's '%s'", path, line_number,
-                     trim_line(line), FIELD_NAMES);
-            end
-            names_seen = 1'b1;
-          end
-          continue;
-        end
-        if (!params_seen || !names_seen) begin
-          $fatal(1, "%s:%0d: cycle line before the parameter and field-list lines", path,
-                 line_number);
-        end
-        split_tokens(line, tokens);
-        if (tokens.size() != FIELDS_PER_LINE) begin
-          $fatal(1, "%s:%0d: %0d fields where %0d are expected", path, line_number, tokens.size(),
-                 FIELDS_PER_LINE);
-        end
-        foreach (tokens[index]) begin
-          fields = $sscanf(tokens[index], "%h", values[index]);
-          if (fields != 1) begin
-            $fatal(1, "%s:%0d: field %s '%s' is not hexadecimal", path, line_number, names[index],
-                   tokens[index]);
-          end
-          check_field(path, line_number, names[index], tokens[index], values[index], widths[index]);
-        end
-        vec.rst_n = values[0];
-        vec.in_data = values[1];
-        vec.in_valid = values[2];
-        vec.in_trig = values[3];
-        vec.flush = values[4];
-        vec.status_clear = values[5];
-        vec.avg_log2 = values[6];
-        vec.gate_threshold = values[7];
-        vec.gate_hold = values[8];
-        vec.pre_guard = values[9];
-        vec.out_data = values[10];
-        vec.out_valid = values[11];
-        vec.out_sat = values[12];
-        vec.out_trig = values[13];
-        vec.out_admitted = values[14];
-        vec.restored_ok = values[15];
-        vec.baseline_valid = values[16];
-        vec.baseline_value = values[17];
-        vec.sat_sticky = values[18];
-        vec.config_error = values[19];
-        cycles.push_back(vec);
-        line_numbers.push_back(line_number);
-      end
-      $fclose(file);
-      if (!params_seen || !names_seen) $fatal(1, "%s: no parameter or field-list line", path);
-      if (cycles.size() == 0) $fatal(1, "%s: no cycles", path);
+      expect_format("# params ", params_line(params), "# fields ", "# fields ", FIELD_NAMES,
+                    '{
+                        1,
+                        params.data_w,
+                        1,
+                        1,
+                        1,
+                        1,
+                        params.avg_pin_w,
+                        params.data_w,
+                        params.hold_pin_w,
+                        params.guard_pin_w,
+                        params.data_w,
+                        1,
+                        1,
+                        1,
+                        1,
+                        1,
+                        1,
+                        params.s_w,
+                        1,
+                        1
+                    },
+                    1'b1);
+      read(path);
     endfunction
   endclass
 

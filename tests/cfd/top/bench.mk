@@ -13,7 +13,8 @@ CFD_TOP_TB_DIR := tests/cfd/top
 CFD_TOP_RTL_DIR ?= $(RTL_DIR)
 CFD_TOP_RTL_SRC = $(patsubst $(RTL_DIR)/%,$(CFD_TOP_RTL_DIR)/%,$(call block_src,cfd)) \
   $(cfd_MODELS)
-CFD_TOP_TB_SRC := tests/common/tb_text_pkg.sv $(addprefix $(CFD_TOP_TB_DIR)/, \
+CFD_TOP_TB_SRC := $(addprefix tests/common/,tb_text_pkg.sv tb_vector_pkg.sv \
+  tb_bench_clock.sv) $(addprefix $(CFD_TOP_TB_DIR)/, \
   tb_opah_cfd_if.sv tb_opah_cfd_pkg.sv tb_opah_cfd.sv)
 # Every checker of the block and their bind: the top's, the arming unit's and the divider's.
 CFD_TOP_CHECKERS := $(addprefix tests/cfd/checkers/,opah_cfd_checker.sv \

@@ -30,7 +30,6 @@ package tb_opah_cfd_pkg;
     longint unsigned config_error;
   } pin_vector_t;
 
-  localparam int FIELDS_PER_LINE = 20;
   localparam string FIELD_NAMES = {
     "rst_n in_valid in_data flush status_clear time_clear cfd_delay cfd_fraction cfd_negative ",
     "arm_threshold arm_hysteresis cross_window cfd_trig time_valid time_coarse time_fine time_gap ",
@@ -74,114 +73,59 @@ package tb_opah_cfd_pkg;
     );
   endfunction
 
-  // Reads a <case>.vec file. A missing file, a parameter line that names another parameter set, a
-  // field list in another order, and any short, long or out-of-range line are fatal.
-  class vector_file;
-    pin_vector_t cycles      [$];
-    int          line_numbers[$];
-
-    local function automatic void check_width(string path, int line_number, string name,
-                                              longint unsigned value, int width);
-      if (width < 64 && value >= (64'd1 << width)) begin
-        $fatal(1, "%s:%0d: field %s = %h does not fit %0d bits", path, line_number, name, value,
-               width);
-      end
+  // Reads a <case>.vec file (tb_vector_pkg::vector_reader: every field hexadecimal and within
+  // its port width).
+  class vector_file extends tb_vector_pkg::vector_reader #(pin_vector_t);
+    virtual function automatic pin_vector_t unpack(longint unsigned field_values[]);
+      pin_vector_t row;
+      row.rst_n = field_values[0];
+      row.in_valid = field_values[1];
+      row.in_data = field_values[2];
+      row.flush = field_values[3];
+      row.status_clear = field_values[4];
+      row.time_clear = field_values[5];
+      row.cfd_delay = field_values[6];
+      row.cfd_fraction = field_values[7];
+      row.cfd_negative = field_values[8];
+      row.arm_threshold = field_values[9];
+      row.arm_hysteresis = field_values[10];
+      row.cross_window = field_values[11];
+      row.cfd_trig = field_values[12];
+      row.time_valid = field_values[13];
+      row.time_coarse = field_values[14];
+      row.time_fine = field_values[15];
+      row.time_gap = field_values[16];
+      row.cfd_missed = field_values[17];
+      row.missed_count = field_values[18];
+      row.config_error = field_values[19];
+      return row;
     endfunction
 
     function automatic void load(string path, params_t params);
-      int          file;
-      int          line_number;
-      int          fields;
-      string       line;
-      string       expected_params;
-      bit          params_seen;
-      bit          names_seen;
-      pin_vector_t vec;
-      expected_params = params_line(params);
-      file = $fopen(path, "r");
-      if (file == 0) $fatal(1, "cannot open vector file %s", path);
-      line_number = 0;
-      params_seen = 1'b0;
-      names_seen  = 1'b0;
-      while ($fgets(
-          line, file
-      ) != 0) begin
-        line_number++;
-        if (line.len() == 0 || line[0] == "\n") continue;
-        if (line[0] == "#") begin
-          if (line.substr(0, 8) == "# Params(") begin
-            if (trim_line(line) != expected_params) begin
-              $fatal(1, "%s:%0d: vectors for another parameter set: '%s', the bench is '%s'", path,
-                     line_number, trim_line(line), expected_params);
-            end
-            params_seen = 1'b1;
-          end else if (line.substr(0, 7) == "# rst_n ") begin
-            if (trim_line(line) != {"# ", FIELD_NAMES}) begin
-              $fatal(1, "%s:%0d: field list '%s' is not the bench's '%s'", path, line_number,
-                     trim_line(line), FIELD_NAMES);
-            end
-            names_seen = 1'b1;
-          end
-          continue;
-        end
-        if (!params_seen || !names_seen) begin
-          $fatal(1, "%s:%0d: cycle line before the parameter and field-list lines", path,
-                 line_number);
-        end
-        fields = $sscanf(
-            line,
-            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-            vec.rst_n,
-            vec.in_valid,
-            vec.in_data,
-            vec.flush,
-            vec.status_clear,
-            vec.time_clear,
-            vec.cfd_delay,
-            vec.cfd_fraction,
-            vec.cfd_negative,
-            vec.arm_threshold,
-            vec.arm_hysteresis,
-            vec.cross_window,
-            vec.cfd_trig,
-            vec.time_valid,
-            vec.time_coarse,
-            vec.time_fine,
-            vec.time_gap,
-            vec.cfd_missed,
-            vec.missed_count,
-            vec.config_error
-        );
-        if (fields != FIELDS_PER_LINE || count_tokens(line) != FIELDS_PER_LINE) begin
-          $fatal(1, "%s:%0d: %0d fields where %0d are expected", path, line_number, count_tokens(
-                 line), FIELDS_PER_LINE);
-        end
-        check_width(path, line_number, "rst_n", vec.rst_n, 1);
-        check_width(path, line_number, "in_valid", vec.in_valid, 1);
-        check_width(path, line_number, "in_data", vec.in_data, params.data_w);
-        check_width(path, line_number, "flush", vec.flush, 1);
-        check_width(path, line_number, "status_clear", vec.status_clear, 1);
-        check_width(path, line_number, "time_clear", vec.time_clear, 1);
-        check_width(path, line_number, "cfd_delay", vec.cfd_delay, params.delay_pin_w);
-        check_width(path, line_number, "cfd_fraction", vec.cfd_fraction, params.fraction_w);
-        check_width(path, line_number, "cfd_negative", vec.cfd_negative, 1);
-        check_width(path, line_number, "arm_threshold", vec.arm_threshold, params.data_w);
-        check_width(path, line_number, "arm_hysteresis", vec.arm_hysteresis, params.data_w);
-        check_width(path, line_number, "cross_window", vec.cross_window, params.window_pin_w);
-        check_width(path, line_number, "cfd_trig", vec.cfd_trig, 1);
-        check_width(path, line_number, "time_valid", vec.time_valid, 1);
-        check_width(path, line_number, "time_coarse", vec.time_coarse, params.time_w);
-        check_width(path, line_number, "time_fine", vec.time_fine, params.fine_w);
-        check_width(path, line_number, "time_gap", vec.time_gap, 1);
-        check_width(path, line_number, "cfd_missed", vec.cfd_missed, 1);
-        check_width(path, line_number, "missed_count", vec.missed_count, params.missed_w);
-        check_width(path, line_number, "config_error", vec.config_error, 1);
-        cycles.push_back(vec);
-        line_numbers.push_back(line_number);
-      end
-      $fclose(file);
-      if (!params_seen || !names_seen) $fatal(1, "%s: no parameter or field-list line", path);
-      if (cycles.size() == 0) $fatal(1, "%s: no cycles", path);
+      expect_format("# Params(", params_line(params), "# rst_n ", "# ", FIELD_NAMES,
+                    '{
+                        1,
+                        1,
+                        params.data_w,
+                        1,
+                        1,
+                        1,
+                        params.delay_pin_w,
+                        params.fraction_w,
+                        1,
+                        params.data_w,
+                        params.data_w,
+                        params.window_pin_w,
+                        1,
+                        1,
+                        params.time_w,
+                        params.fine_w,
+                        1,
+                        1,
+                        params.missed_w,
+                        1
+                    });
+      read(path);
     endfunction
   endclass
 

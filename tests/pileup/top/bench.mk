@@ -15,7 +15,8 @@ PILEUP_TOP_TB_DIR := tests/pileup/top
 PILEUP_TOP_RTL_DIR ?= $(RTL_DIR)
 PILEUP_TOP_RTL_SRC = $(patsubst $(RTL_DIR)/%,$(PILEUP_TOP_RTL_DIR)/%,$(call block_src,pileup)) \
   $(pileup_MODELS)
-PILEUP_TOP_TB_SRC := tests/common/tb_text_pkg.sv $(addprefix $(PILEUP_TOP_TB_DIR)/, \
+PILEUP_TOP_TB_SRC := $(addprefix tests/common/,tb_text_pkg.sv tb_vector_pkg.sv \
+  tb_bench_clock.sv) $(addprefix $(PILEUP_TOP_TB_DIR)/, \
   tb_opah_pileup_if.sv tb_opah_pileup_pkg.sv tb_opah_pileup.sv)
 # Every checker of the block and their binds: the top's, the history's, the units' and the RAM
 # wrapper's.

@@ -30,7 +30,6 @@ package tb_opah_pileup_pkg;
     longint unsigned config_error;
   } pin_vector_t;
 
-  localparam int FIELDS_PER_LINE = 21;
   localparam string FIELD_NAMES = {
     "rst_n in_trig veto flush status_clear counters_clear time_clear pre_window post_window ",
     "veto_holdoff decision_valid decision_pileup decision_vetoed decision_stamp real_time ",
@@ -62,116 +61,61 @@ package tb_opah_pileup_pkg;
     return width >= 64 ? ~64'd0 : (64'd1 << width) - 1;
   endfunction
 
-  // Reads a <case>.vec file. A missing file, a parameter line that names another parameter set, a
-  // field list in another order, and any short, long or out-of-range line are fatal.
-  class vector_file;
-    pin_vector_t cycles      [$];
-    int          line_numbers[$];
-
-    local function automatic void check_width(string path, int line_number, string name,
-                                              longint unsigned value, int width);
-      if (width < 64 && value >= (64'd1 << width)) begin
-        $fatal(1, "%s:%0d: field %s = %h does not fit %0d bits", path, line_number, name, value,
-               width);
-      end
+  // Reads a <case>.vec file (tb_vector_pkg::vector_reader: every field hexadecimal and within
+  // its port width).
+  class vector_file extends tb_vector_pkg::vector_reader #(pin_vector_t);
+    virtual function automatic pin_vector_t unpack(longint unsigned field_values[]);
+      pin_vector_t row;
+      row.rst_n = field_values[0];
+      row.in_trig = field_values[1];
+      row.veto = field_values[2];
+      row.flush = field_values[3];
+      row.status_clear = field_values[4];
+      row.counters_clear = field_values[5];
+      row.time_clear = field_values[6];
+      row.pre_window = field_values[7];
+      row.post_window = field_values[8];
+      row.veto_holdoff = field_values[9];
+      row.decision_valid = field_values[10];
+      row.decision_pileup = field_values[11];
+      row.decision_vetoed = field_values[12];
+      row.decision_stamp = field_values[13];
+      row.real_time = field_values[14];
+      row.live_time = field_values[15];
+      row.trig_count = field_values[16];
+      row.accepted_count = field_values[17];
+      row.pileup_count = field_values[18];
+      row.vetoed_count = field_values[19];
+      row.config_error = field_values[20];
+      return row;
     endfunction
 
     function automatic void load(string path, params_t params);
-      int          file;
-      int          line_number;
-      int          fields;
-      string       line;
-      string       expected_params;
-      bit          params_seen;
-      bit          names_seen;
-      pin_vector_t vec;
-      expected_params = params_line(params);
-      file = $fopen(path, "r");
-      if (file == 0) $fatal(1, "cannot open vector file %s", path);
-      line_number = 0;
-      params_seen = 1'b0;
-      names_seen  = 1'b0;
-      while ($fgets(
-          line, file
-      ) != 0) begin
-        line_number++;
-        if (line.len() == 0 || line[0] == "\n") continue;
-        if (line[0] == "#") begin
-          if (line.len() >= 9 && line.substr(0, 8) == "# Params(") begin
-            if (trim_line(line) != expected_params) begin
-              $fatal(1, "%s:%0d: vectors for another parameter set: '%s', the bench is '%s'", path,
-                     line_number, trim_line(line), expected_params);
-            end
-            params_seen = 1'b1;
-          end else if (line.len() >= 8 && line.substr(0, 7) == "# rst_n ") begin
-            if (trim_line(line) != {"# ", FIELD_NAMES}) begin
-              $fatal(1, "%s:%0d: field list '%s' is not the bench's '%s'", path, line_number,
-                     trim_line(line), FIELD_NAMES);
-            end
-            names_seen = 1'b1;
-          end
-          continue;
-        end
-        if (!params_seen || !names_seen) begin
-          $fatal(1, "%s:%0d: cycle line before the parameter and field-list lines", path,
-                 line_number);
-        end
-        fields = $sscanf(
-            line,
-            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-            vec.rst_n,
-            vec.in_trig,
-            vec.veto,
-            vec.flush,
-            vec.status_clear,
-            vec.counters_clear,
-            vec.time_clear,
-            vec.pre_window,
-            vec.post_window,
-            vec.veto_holdoff,
-            vec.decision_valid,
-            vec.decision_pileup,
-            vec.decision_vetoed,
-            vec.decision_stamp,
-            vec.real_time,
-            vec.live_time,
-            vec.trig_count,
-            vec.accepted_count,
-            vec.pileup_count,
-            vec.vetoed_count,
-            vec.config_error
-        );
-        if (fields != FIELDS_PER_LINE || count_tokens(line) != FIELDS_PER_LINE) begin
-          $fatal(1, "%s:%0d: %0d fields where %0d are expected", path, line_number, count_tokens(
-                 line), FIELDS_PER_LINE);
-        end
-        check_width(path, line_number, "rst_n", vec.rst_n, 1);
-        check_width(path, line_number, "in_trig", vec.in_trig, 1);
-        check_width(path, line_number, "veto", vec.veto, 1);
-        check_width(path, line_number, "flush", vec.flush, 1);
-        check_width(path, line_number, "status_clear", vec.status_clear, 1);
-        check_width(path, line_number, "counters_clear", vec.counters_clear, 1);
-        check_width(path, line_number, "time_clear", vec.time_clear, 1);
-        check_width(path, line_number, "pre_window", vec.pre_window, params.window_pin_w);
-        check_width(path, line_number, "post_window", vec.post_window, params.window_pin_w);
-        check_width(path, line_number, "veto_holdoff", vec.veto_holdoff, params.holdoff_pin_w);
-        check_width(path, line_number, "decision_valid", vec.decision_valid, 1);
-        check_width(path, line_number, "decision_pileup", vec.decision_pileup, 1);
-        check_width(path, line_number, "decision_vetoed", vec.decision_vetoed, 1);
-        check_width(path, line_number, "decision_stamp", vec.decision_stamp, params.time_w);
-        check_width(path, line_number, "real_time", vec.real_time, params.count_w);
-        check_width(path, line_number, "live_time", vec.live_time, params.count_w);
-        check_width(path, line_number, "trig_count", vec.trig_count, params.count_w);
-        check_width(path, line_number, "accepted_count", vec.accepted_count, params.count_w);
-        check_width(path, line_number, "pileup_count", vec.pileup_count, params.count_w);
-        check_width(path, line_number, "vetoed_count", vec.vetoed_count, params.count_w);
-        check_width(path, line_number, "config_error", vec.config_error, 1);
-        cycles.push_back(vec);
-        line_numbers.push_back(line_number);
-      end
-      $fclose(file);
-      if (!params_seen || !names_seen) $fatal(1, "%s: no parameter or field-list line", path);
-      if (cycles.size() == 0) $fatal(1, "%s: no cycles", path);
+      expect_format("# Params(", params_line(params), "# rst_n ", "# ", FIELD_NAMES,
+                    '{
+                        1,
+                        1,
+                        1,
+                        1,
+                        1,
+                        1,
+                        1,
+                        params.window_pin_w,
+                        params.window_pin_w,
+                        params.holdoff_pin_w,
+                        1,
+                        1,
+                        1,
+                        params.time_w,
+                        params.count_w,
+                        params.count_w,
+                        params.count_w,
+                        params.count_w,
+                        params.count_w,
+                        params.count_w,
+                        1
+                    });
+      read(path);
     endfunction
   endclass
 

@@ -11,7 +11,8 @@ READOUT_TOP_TB_DIR := tests/readout/top
 READOUT_TOP_RTL_DIR ?= $(RTL_DIR)
 READOUT_TOP_RTL_SRC = $(patsubst $(RTL_DIR)/%,$(READOUT_TOP_RTL_DIR)/%,$(call block_src,readout)) \
   $(readout_MODELS)
-READOUT_TOP_TB_SRC := tests/common/tb_text_pkg.sv $(addprefix $(READOUT_TOP_TB_DIR)/, \
+READOUT_TOP_TB_SRC := $(addprefix tests/common/,tb_text_pkg.sv tb_vector_pkg.sv \
+  tb_bench_clock.sv) $(addprefix $(READOUT_TOP_TB_DIR)/, \
   tb_opah_readout_pkg.sv tb_opah_readout_if.sv tb_opah_readout.sv)
 # Every checker of the block and its bind: the top's, the writer's, the descriptor FIFO's, the
 # sequencer's and the RAM wrapper's.

@@ -13,18 +13,12 @@ module tb_opah_readout #(
     parameter int TIME_W      = opah_readout_pkg::TIME_W_DEFAULT
 );
   import tb_text_pkg::*;
+  import tb_vector_pkg::*;
   import tb_opah_readout_pkg::*;
 
   localparam int SETTING_W = opah_readout_pkg::setting_w(MAX_EVENT);
   // The specification's latency from a trigger's sample to its header: POST + 4 clocks.
   localparam int LATENCY_OFFSET = 4;
-  localparam realtime ClkPeriod = 40ns;
-  localparam realtime ClkHalf = ClkPeriod / 2;
-  // Inputs change this long after the rising edge; outputs are sampled this long before the next.
-  localparam realtime DriveSkew = 1ns;
-  localparam realtime SampleSkew = 1ns;
-  localparam int WATCHDOG_MARGIN = 64;
-  localparam int PRINT_LIMIT_DEFAULT = 10;
 
   logic clk;
   tb_opah_readout_if #(
@@ -66,35 +60,8 @@ module tb_opah_readout #(
       .events_dropped(pins.events_dropped)
   );
 
-  initial clk = 1'b0;
-  always #(ClkHalf) clk = ~clk;
-
-  // A derived reset that starts low in simulation sees no falling edge, so edge-triggered flops
-  // would keep their random start values until the first clock edge, where in silicon a held reset
-  // clears them at once. One pulse on the synchronized reset before the first edge, while rst_n is
-  // already low, gives every flop that falling edge.
-  localparam realtime PowerOnPulse = 2ns;
-  initial begin
-    force u_dut.reset_all_rst_n = 1'b1;
-    #(PowerOnPulse);
-    force u_dut.reset_all_rst_n = 1'b0;
-    #(PowerOnPulse);
-    release u_dut.reset_all_rst_n;
-  end
-
-  // Cycle watchdog: the case must end within its own length plus a margin.
-  int unsigned watchdog_cycles;
-  int unsigned watchdog_limit;
-  initial begin
-    watchdog_cycles = 0;
-    watchdog_limit  = WATCHDOG_MARGIN;
-  end
-  always @(posedge clk) begin
-    watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles > watchdog_limit) begin
-      $fatal(1, "watchdog: %0d cycles without the end of the case", watchdog_cycles);
-    end
-  end
+  // The clock, the power-on pulse on u_dut's synchronized reset and the cycle watchdog.
+  tb_bench_clock u_clock (.clk(clk));
 
   // The block's write-side decisions, read by name for the sample accounting only.
   function automatic probe_t probe_sample();
@@ -140,10 +107,10 @@ module tb_opah_readout #(
     target_meter meter;
     pin_vector_t observed;
 
-    if (!$value$plusargs("vec=%s", vec_path)) $fatal(1, "no +vec=<case>.vec given");
-    if (!$value$plusargs("sum=%s", sum_path)) $fatal(1, "no +sum=<case>.sum given");
-    if (!$value$plusargs("case=%s", case_name)) $fatal(1, "no +case=<name> given");
-    if (!$value$plusargs("max_print=%d", print_limit)) print_limit = PRINT_LIMIT_DEFAULT;
+    vec_path = required_plusarg("vec", "<case>.vec");
+    sum_path = required_plusarg("sum", "<case>.sum");
+    case_name = required_plusarg("case", "<name>");
+    print_limit = plusarg_count("max_print", PRINT_LIMIT_DEFAULT);
 
     params = '{
         data_w: DATA_W,
@@ -160,11 +127,11 @@ module tb_opah_readout #(
     vectors.load(vec_path, params);
     model = new();
     model.load(sum_path, case_name);
-    driver = new(pins);
+    driver  = new(pins);
     monitor = new(pins);
-    board = new(print_limit);
-    meter = new(params, print_limit);
-    watchdog_limit = vectors.cycles.size() + WATCHDOG_MARGIN;
+    board   = new(print_limit);
+    meter   = new(params, print_limit);
+    u_clock.expect_cycles(vectors.cycles.size());
 
     driver.power_on();
     foreach (vectors.cycles[cycle]) begin

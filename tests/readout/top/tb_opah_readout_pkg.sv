@@ -27,7 +27,6 @@ package tb_opah_readout_pkg;
     int unsigned events_dropped;
   } pin_vector_t;
 
-  localparam int FIELDS_PER_LINE = 18;
   localparam string FIELD_NAMES = {
     "rst_n in_valid in_data in_trig flush status_clear time_clear window_pre window_post ",
     "out_ready out_valid out_data out_last overflow config_error trig_orphan events_stored ",
@@ -59,123 +58,74 @@ package tb_opah_readout_pkg;
     bit push;  // an event closes into the descriptor FIFO at this edge
   } probe_t;
 
-  // Reads a <case>.vec file. A missing file, a parameter line that names another parameter set, a
-  // field list in another order, and any short, long or out-of-range line are fatal.
-  class vector_file;
-    pin_vector_t cycles      [$];
-    int          line_numbers[$];
+  // The parameter line of the vectors written for this parameter set.
+  function automatic string params_line(params_t params);
+    return $sformatf(
+        "# Params(DATA_W=%0d, BUF_SAMPLES=%0d, PRE_MAX=%0d, POST_MAX=%0d, MAX_EVENT=%0d, %s",
+        params.data_w,
+        params.buf_samples,
+        params.pre_max,
+        params.post_max,
+        params.max_event,
+        $sformatf(
+            "DESC_DEPTH=%0d, COUNT_W=%0d, TIME_W=%0d), SETTING_W %0d",
+            params.desc_depth,
+            params.count_w,
+            params.time_w,
+            params.setting_w
+        )
+    );
+  endfunction
 
-    local function automatic void check_width(string path, int line_number, string name,
-                                              int unsigned value, int width);
-      if (width < 32 && value >= (32'd1 << width)) begin
-        $fatal(1, "%s:%0d: field %s = %h does not fit %0d bits", path, line_number, name, value,
-               width);
-      end
+  // Reads a <case>.vec file (tb_vector_pkg::vector_reader: every field hexadecimal and within
+  // its port width, out_data 32 bits).
+  class vector_file extends tb_vector_pkg::vector_reader #(pin_vector_t);
+    virtual function automatic pin_vector_t unpack(longint unsigned field_values[]);
+      pin_vector_t row;
+      row.rst_n = 32'(field_values[0]);
+      row.in_valid = 32'(field_values[1]);
+      row.in_data = 32'(field_values[2]);
+      row.in_trig = 32'(field_values[3]);
+      row.flush = 32'(field_values[4]);
+      row.status_clear = 32'(field_values[5]);
+      row.time_clear = 32'(field_values[6]);
+      row.window_pre = 32'(field_values[7]);
+      row.window_post = 32'(field_values[8]);
+      row.out_ready = 32'(field_values[9]);
+      row.out_valid = 32'(field_values[10]);
+      row.out_data = 32'(field_values[11]);
+      row.out_last = 32'(field_values[12]);
+      row.overflow = 32'(field_values[13]);
+      row.config_error = 32'(field_values[14]);
+      row.trig_orphan = 32'(field_values[15]);
+      row.events_stored = 32'(field_values[16]);
+      row.events_dropped = 32'(field_values[17]);
+      return row;
     endfunction
 
     function automatic void load(string path, params_t params);
-      int          file;
-      int          line_number;
-      int          fields;
-      string       line;
-      string       params_line;
-      bit          params_seen;
-      bit          names_seen;
-      pin_vector_t vec;
-      params_line = $sformatf(
-          "# Params(DATA_W=%0d, BUF_SAMPLES=%0d, PRE_MAX=%0d, POST_MAX=%0d, MAX_EVENT=%0d, %s",
-          params.data_w,
-          params.buf_samples,
-          params.pre_max,
-          params.post_max,
-          params.max_event,
-          $sformatf(
-              "DESC_DEPTH=%0d, COUNT_W=%0d, TIME_W=%0d), SETTING_W %0d",
-              params.desc_depth,
-              params.count_w,
-              params.time_w,
-              params.setting_w
-          )
-      );
-      file = $fopen(path, "r");
-      if (file == 0) $fatal(1, "cannot open vector file %s", path);
-      line_number = 0;
-      params_seen = 1'b0;
-      names_seen  = 1'b0;
-      while ($fgets(
-          line, file
-      ) != 0) begin
-        line_number++;
-        if (line.len() == 0 || line[0] == "\n") continue;
-        if (line[0] == "#") begin
-          if (line.substr(0, 8) == "# Params(") begin
-            if (trim_line(line) != params_line) begin
-              $fatal(1, "%s:%0d: vectors for another parameter set: '%s', the bench is '%s'", path,
-                     line_number, trim_line(line), params_line);
-            end
-            params_seen = 1'b1;
-          end else if (line.substr(0, 7) == "# rst_n ") begin
-            if (trim_line(line) != {"# ", FIELD_NAMES}) begin
-              $fatal(1, "%s:%0d: field list '%s' is not the bench's '%s'", path, line_number,
-                     trim_line(line), FIELD_NAMES);
-            end
-            names_seen = 1'b1;
-          end
-          continue;
-        end
-        if (!params_seen || !names_seen) begin
-          $fatal(1, "%s:%0d: cycle line before the parameter and field-list lines", path,
-                 line_number);
-        end
-        fields = $sscanf(
-            line,
-            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-            vec.rst_n,
-            vec.in_valid,
-            vec.in_data,
-            vec.in_trig,
-            vec.flush,
-            vec.status_clear,
-            vec.time_clear,
-            vec.window_pre,
-            vec.window_post,
-            vec.out_ready,
-            vec.out_valid,
-            vec.out_data,
-            vec.out_last,
-            vec.overflow,
-            vec.config_error,
-            vec.trig_orphan,
-            vec.events_stored,
-            vec.events_dropped
-        );
-        if (fields != FIELDS_PER_LINE || count_tokens(line) != FIELDS_PER_LINE) begin
-          $fatal(1, "%s:%0d: %0d fields where %0d are expected", path, line_number, count_tokens(
-                 line), FIELDS_PER_LINE);
-        end
-        check_width(path, line_number, "rst_n", vec.rst_n, 1);
-        check_width(path, line_number, "in_valid", vec.in_valid, 1);
-        check_width(path, line_number, "in_data", vec.in_data, params.data_w);
-        check_width(path, line_number, "in_trig", vec.in_trig, 1);
-        check_width(path, line_number, "flush", vec.flush, 1);
-        check_width(path, line_number, "status_clear", vec.status_clear, 1);
-        check_width(path, line_number, "time_clear", vec.time_clear, 1);
-        check_width(path, line_number, "window_pre", vec.window_pre, params.setting_w);
-        check_width(path, line_number, "window_post", vec.window_post, params.setting_w);
-        check_width(path, line_number, "out_ready", vec.out_ready, 1);
-        check_width(path, line_number, "out_valid", vec.out_valid, 1);
-        check_width(path, line_number, "out_last", vec.out_last, 1);
-        check_width(path, line_number, "overflow", vec.overflow, 1);
-        check_width(path, line_number, "config_error", vec.config_error, 1);
-        check_width(path, line_number, "trig_orphan", vec.trig_orphan, 1);
-        check_width(path, line_number, "events_stored", vec.events_stored, params.count_w);
-        check_width(path, line_number, "events_dropped", vec.events_dropped, params.count_w);
-        cycles.push_back(vec);
-        line_numbers.push_back(line_number);
-      end
-      $fclose(file);
-      if (!params_seen || !names_seen) $fatal(1, "%s: no parameter or field-list line", path);
-      if (cycles.size() == 0) $fatal(1, "%s: no cycles", path);
+      expect_format("# Params(", params_line(params), "# rst_n ", "# ", FIELD_NAMES,
+                    '{
+                        1,
+                        1,
+                        params.data_w,
+                        1,
+                        1,
+                        1,
+                        1,
+                        params.setting_w,
+                        params.setting_w,
+                        1,
+                        1,
+                        32,
+                        1,
+                        1,
+                        1,
+                        1,
+                        params.count_w,
+                        params.count_w
+                    });
+      read(path);
     endfunction
   endclass
 

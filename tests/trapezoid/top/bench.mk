@@ -12,7 +12,8 @@ TRAPEZOID_TOP_TB_DIR := tests/trapezoid/top
 TRAPEZOID_TOP_RTL_DIR ?= $(RTL_DIR)
 TRAPEZOID_TOP_RTL_SRC = $(patsubst $(RTL_DIR)/%,$(TRAPEZOID_TOP_RTL_DIR)/%, \
   $(call block_src,trapezoid)) $(trapezoid_MODELS)
-TRAPEZOID_TOP_TB_SRC := tests/common/tb_text_pkg.sv $(addprefix $(TRAPEZOID_TOP_TB_DIR)/, \
+TRAPEZOID_TOP_TB_SRC := $(addprefix tests/common/,tb_text_pkg.sv tb_vector_pkg.sv \
+  tb_bench_clock.sv) $(addprefix $(TRAPEZOID_TOP_TB_DIR)/, \
   tb_opah_trapezoid_if.sv tb_opah_trapezoid_pkg.sv tb_opah_trapezoid.sv)
 # Every checker of the block and their binds, and the RAM wrapper's checker with its own bind.
 TRAPEZOID_TOP_CHECKERS := $(addprefix tests/trapezoid/checkers/,opah_trapezoid_checker.sv \

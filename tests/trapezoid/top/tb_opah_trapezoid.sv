@@ -12,6 +12,7 @@ module tb_opah_trapezoid #(
     parameter int PEAK_MAX   = opah_trapezoid_pkg::PEAK_MAX_DEFAULT
 );
   import tb_text_pkg::*;
+  import tb_vector_pkg::*;
   import tb_opah_trapezoid_pkg::*;
 
   localparam int S_W = opah_trapezoid_pkg::s_w(DATA_W, RISE_MAX, FLAT_MAX, DECAY_W, DECAY_FRAC);
@@ -25,13 +26,6 @@ module tb_opah_trapezoid #(
   // The specification's targets: accuracy and flat top within 1 LSB.
   localparam real ACCURACY_TARGET_LSB = 1.0;
   localparam longint FLAT_TARGET_LSB = 1;
-  localparam realtime ClkPeriod = 40ns;
-  localparam realtime ClkHalf = ClkPeriod / 2;
-  // Inputs change this long after the rising edge; outputs are sampled this long before the next.
-  localparam realtime DriveSkew = 1ns;
-  localparam realtime SampleSkew = 1ns;
-  localparam int WATCHDOG_MARGIN = 64;
-  localparam int PRINT_LIMIT_DEFAULT = 10;
 
   logic clk;
   tb_opah_trapezoid_if #(
@@ -79,35 +73,8 @@ module tb_opah_trapezoid #(
       .trig_orphan  (pins.trig_orphan)
   );
 
-  initial clk = 1'b0;
-  always #(ClkHalf) clk = ~clk;
-
-  // A derived reset that starts low in simulation sees no falling edge, so edge-triggered flops
-  // would keep their random start values until the first clock edge, where in silicon a held reset
-  // clears them at once. One pulse on the synchronized reset before the first edge, while rst_n is
-  // already low, gives every flop that falling edge.
-  localparam realtime PowerOnPulse = 2ns;
-  initial begin
-    force u_dut.reset_all_rst_n = 1'b1;
-    #(PowerOnPulse);
-    force u_dut.reset_all_rst_n = 1'b0;
-    #(PowerOnPulse);
-    release u_dut.reset_all_rst_n;
-  end
-
-  // Cycle watchdog: the case must end within its own length plus a margin.
-  int unsigned watchdog_cycles;
-  int unsigned watchdog_limit;
-  initial begin
-    watchdog_cycles = 0;
-    watchdog_limit  = WATCHDOG_MARGIN;
-  end
-  always @(posedge clk) begin
-    watchdog_cycles <= watchdog_cycles + 1;
-    if (watchdog_cycles > watchdog_limit) begin
-      $fatal(1, "watchdog: %0d cycles without the end of the case", watchdog_cycles);
-    end
-  end
+  // The clock, the power-on pulse on u_dut's synchronized reset and the cycle watchdog.
+  tb_bench_clock u_clock (.clk(clk));
 
   // One count against the model's; a difference is a failure.
   function automatic bit count_differs(string case_name, string name, int unsigned measured,
@@ -153,11 +120,11 @@ module tb_opah_trapezoid #(
     target_meter meter;
     pin_vector_t observed;
 
-    if (!$value$plusargs("vec=%s", vec_path)) $fatal(1, "no +vec=<case>.vec given");
-    if (!$value$plusargs("ref=%s", ref_path)) $fatal(1, "no +ref=<case>.ref given");
-    if (!$value$plusargs("sum=%s", sum_path)) $fatal(1, "no +sum=<case>.sum given");
-    if (!$value$plusargs("case=%s", case_name)) $fatal(1, "no +case=<name> given");
-    if (!$value$plusargs("max_print=%d", print_limit)) print_limit = PRINT_LIMIT_DEFAULT;
+    vec_path = required_plusarg("vec", "<case>.vec");
+    ref_path = required_plusarg("ref", "<case>.ref");
+    sum_path = required_plusarg("sum", "<case>.sum");
+    case_name = required_plusarg("case", "<name>");
+    print_limit = plusarg_count("max_print", PRINT_LIMIT_DEFAULT);
     // +flat_top: a matched-M case whose every trigger starts a pulse: flat top and tail measured.
     flat_top = $test$plusargs("flat_top");
     // +checkers_only: mismatches are counted, not fatal, so a planted fault shows whether the
@@ -185,11 +152,11 @@ module tb_opah_trapezoid #(
     ref_lines.load(ref_path);
     model = new();
     model.load(sum_path, case_name);
-    driver = new(pins);
+    driver  = new(pins);
     monitor = new(pins);
-    board = new(print_limit);
-    meter = new(params, print_limit);
-    watchdog_limit = vectors.cycles.size() + WATCHDOG_MARGIN;
+    board   = new(print_limit);
+    meter   = new(params, print_limit);
+    u_clock.expect_cycles(vectors.cycles.size());
 
     driver.power_on();
     foreach (vectors.cycles[cycle]) begin

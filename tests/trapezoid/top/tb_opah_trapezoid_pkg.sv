@@ -35,7 +35,6 @@ package tb_opah_trapezoid_pkg;
     longint unsigned trig_orphan;
   } pin_vector_t;
 
-  localparam int FIELDS_PER_LINE = 21;
   localparam string FIELD_NAMES = {
     "rst_n in_valid in_data in_trig flush status_clear rise flat decay trap_shift energy_shift ",
     "peak_delay trap_valid trap_data trap_sat energy_valid energy energy_sat energy_pileup ",
@@ -59,22 +58,6 @@ package tb_opah_trapezoid_pkg;
     int shift_pin_w;
     int peak_pin_w;
   } params_t;
-
-  // The whitespace-separated tokens of a line.
-  function automatic void split_tokens(string line, ref string tokens[$]);
-    int start;
-    tokens.delete();
-    start = -1;
-    for (int index = 0; index <= line.len(); index++) begin
-      if (index == line.len() || line[index] == " " || line[index] == "\t" || line[index] == "\n"
-          || line[index] == "\r") begin
-        if (start >= 0) tokens.push_back(line.substr(start, index - 1));
-        start = -1;
-      end else if (start < 0) begin
-        start = index;
-      end
-    end
-  endfunction
 
   // Only the characters of the given set, at least one.
   function automatic bit token_of(string token, string allowed);
@@ -108,139 +91,81 @@ package tb_opah_trapezoid_pkg;
     return value < 0.0 ? -value : value;
   endfunction
 
-  // Reads a <case>.vec file. A missing file, a parameter line that names another parameter set, a
-  // field list in another order, and any short, long or out-of-range line are fatal.
-  class vector_file;
-    pin_vector_t cycles      [$];
-    int          line_numbers[$];
+  // The parameter line of the vectors written for this parameter set.
+  function automatic string params_line(params_t params);
+    return $sformatf(
+        "# Params(DATA_W=%0d, RISE_MAX=%0d, FLAT_MAX=%0d, DECAY_W=%0d, DECAY_FRAC=%0d, %s",
+        params.data_w,
+        params.rise_max,
+        params.flat_max,
+        params.decay_w,
+        params.decay_frac,
+        $sformatf(
+            "ENERGY_W=%0d, PEAK_MAX=%0d), S_W %0d, SHIFT_MAX %0d, LATENCY %0d",
+            params.energy_w,
+            params.peak_max,
+            params.s_w,
+            params.shift_max,
+            SPEC_LATENCY
+        )
+    );
+  endfunction
 
-    local function automatic void check_width(string path, int line_number, string name,
-                                              longint unsigned value, int width);
-      if (width < 64 && value >= (64'd1 << width)) begin
-        $fatal(1, "%s:%0d: field %s = %h does not fit %0d bits", path, line_number, name, value,
-               width);
-      end
+  // Reads a <case>.vec file (tb_vector_pkg::vector_reader: every field hexadecimal and within
+  // its port width).
+  class vector_file extends tb_vector_pkg::vector_reader #(pin_vector_t);
+    virtual function automatic pin_vector_t unpack(longint unsigned field_values[]);
+      pin_vector_t row;
+      row.rst_n = field_values[0];
+      row.in_valid = field_values[1];
+      row.in_data = field_values[2];
+      row.in_trig = field_values[3];
+      row.flush = field_values[4];
+      row.status_clear = field_values[5];
+      row.rise = field_values[6];
+      row.flat = field_values[7];
+      row.decay = field_values[8];
+      row.trap_shift = field_values[9];
+      row.energy_shift = field_values[10];
+      row.peak_delay = field_values[11];
+      row.trap_valid = field_values[12];
+      row.trap_data = field_values[13];
+      row.trap_sat = field_values[14];
+      row.energy_valid = field_values[15];
+      row.energy = field_values[16];
+      row.energy_sat = field_values[17];
+      row.energy_pileup = field_values[18];
+      row.config_error = field_values[19];
+      row.trig_orphan = field_values[20];
+      return row;
     endfunction
 
     function automatic void load(string path, params_t params);
-      int          file;
-      int          line_number;
-      int          fields;
-      string       line;
-      string       params_line;
-      string       tokens      [$];
-      bit          params_seen;
-      bit          names_seen;
-      pin_vector_t vec;
-      params_line = $sformatf(
-          "# Params(DATA_W=%0d, RISE_MAX=%0d, FLAT_MAX=%0d, DECAY_W=%0d, DECAY_FRAC=%0d, %s",
-          params.data_w,
-          params.rise_max,
-          params.flat_max,
-          params.decay_w,
-          params.decay_frac,
-          $sformatf(
-              "ENERGY_W=%0d, PEAK_MAX=%0d), S_W %0d, SHIFT_MAX %0d, LATENCY %0d",
-              params.energy_w,
-              params.peak_max,
-              params.s_w,
-              params.shift_max,
-              SPEC_LATENCY
-          )
-      );
-      file = $fopen(path, "r");
-      if (file == 0) $fatal(1, "cannot open vector file %s", path);
-      line_number = 0;
-      params_seen = 1'b0;
-      names_seen  = 1'b0;
-      while ($fgets(
-          line, file
-      ) != 0) begin
-        line_number++;
-        if (line.len() == 0 || line[0] == "\n") continue;
-        if (line[0] == "#") begin
-          if (line.len() > 9 && line.substr(0, 8) == "# Params(") begin
-            if (trim_line(line) != params_line) begin
-              $fatal(1, "%s:%0d: vectors for another parameter set: '%s', the bench is '%s'", path,
-                     line_number, trim_line(line), params_line);
-            end
-            params_seen = 1'b1;
-          end else if (line.len() > 8 && line.substr(0, 7) == "# rst_n ") begin
-            if (trim_line(line) != {"# ", FIELD_NAMES}) begin
-              $fatal(1, "%s:%0d: field list '%s' is not the bench's '%s'", path, line_number,
-                     trim_line(line), FIELD_NAMES);
-            end
-            names_seen = 1'b1;
-          end
-          continue;
-        end
-        if (!params_seen || !names_seen) begin
-          $fatal(1, "%s:%0d: cycle line before the parameter and field-list lines", path,
-                 line_number);
-        end
-        fields = $sscanf(
-            line,
-            "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-            vec.rst_n,
-            vec.in_valid,
-            vec.in_data,
-            vec.in_trig,
-            vec.flush,
-            vec.status_clear,
-            vec.rise,
-            vec.flat,
-            vec.decay,
-            vec.trap_shift,
-            vec.energy_shift,
-            vec.peak_delay,
-            vec.trap_valid,
-            vec.trap_data,
-            vec.trap_sat,
-            vec.energy_valid,
-            vec.energy,
-            vec.energy_sat,
-            vec.energy_pileup,
-            vec.config_error,
-            vec.trig_orphan
-        );
-        if (fields != FIELDS_PER_LINE || count_tokens(line) != FIELDS_PER_LINE) begin
-          $fatal(1, "%s:%0d: %0d fields, %0d read as hexadecimal, where %0d are expected", path,
-                 line_number, count_tokens(line), fields, FIELDS_PER_LINE);
-        end
-        split_tokens(line, tokens);
-        foreach (tokens[index]) begin
-          if (!token_of(tokens[index], "0123456789abcdefABCDEF")) begin
-            $fatal(1, "%s:%0d: field %0d '%s' is not hexadecimal", path, line_number, index + 1,
-                   tokens[index]);
-          end
-        end
-        check_width(path, line_number, "rst_n", vec.rst_n, 1);
-        check_width(path, line_number, "in_valid", vec.in_valid, 1);
-        check_width(path, line_number, "in_data", vec.in_data, params.data_w);
-        check_width(path, line_number, "in_trig", vec.in_trig, 1);
-        check_width(path, line_number, "flush", vec.flush, 1);
-        check_width(path, line_number, "status_clear", vec.status_clear, 1);
-        check_width(path, line_number, "rise", vec.rise, params.rise_pin_w);
-        check_width(path, line_number, "flat", vec.flat, params.flat_pin_w);
-        check_width(path, line_number, "decay", vec.decay, params.decay_w);
-        check_width(path, line_number, "trap_shift", vec.trap_shift, params.shift_pin_w);
-        check_width(path, line_number, "energy_shift", vec.energy_shift, params.shift_pin_w);
-        check_width(path, line_number, "peak_delay", vec.peak_delay, params.peak_pin_w);
-        check_width(path, line_number, "trap_valid", vec.trap_valid, 1);
-        check_width(path, line_number, "trap_data", vec.trap_data, params.data_w);
-        check_width(path, line_number, "trap_sat", vec.trap_sat, 1);
-        check_width(path, line_number, "energy_valid", vec.energy_valid, 1);
-        check_width(path, line_number, "energy", vec.energy, params.energy_w);
-        check_width(path, line_number, "energy_sat", vec.energy_sat, 1);
-        check_width(path, line_number, "energy_pileup", vec.energy_pileup, 1);
-        check_width(path, line_number, "config_error", vec.config_error, 1);
-        check_width(path, line_number, "trig_orphan", vec.trig_orphan, 1);
-        cycles.push_back(vec);
-        line_numbers.push_back(line_number);
-      end
-      $fclose(file);
-      if (!params_seen || !names_seen) $fatal(1, "%s: no parameter or field-list line", path);
-      if (cycles.size() == 0) $fatal(1, "%s: no cycles", path);
+      expect_format("# Params(", params_line(params), "# rst_n ", "# ", FIELD_NAMES,
+                    '{
+                        1,
+                        1,
+                        params.data_w,
+                        1,
+                        1,
+                        1,
+                        params.rise_pin_w,
+                        params.flat_pin_w,
+                        params.decay_w,
+                        params.shift_pin_w,
+                        params.shift_pin_w,
+                        params.peak_pin_w,
+                        1,
+                        params.data_w,
+                        1,
+                        1,
+                        params.energy_w,
+                        1,
+                        1,
+                        1,
+                        1
+                    });
+      read(path);
     endfunction
   endclass
 

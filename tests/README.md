@@ -16,7 +16,7 @@ design.
 | `<block>/coverage.mk`, `<block>/coverage_exclusions.txt` | the block's lists for `make coverage` |
 | `shaper/mutants/`, `shaper/gate/` | the shaper's mutant table and gate-level benches |
 | `mutants/` | the block-generic mutant runner (`README.md` there) |
-| `common/` | bench packages shared by blocks (random generator, verdict policy, the text helpers and summary-file reader of the companion top benches) and the project's simulation model of the SRAM macro |
+| `common/` | bench code shared by blocks: the random generator and the verdict policy; for the companion top benches, the text helpers and summary-file reader (`tb_text_pkg`), the vector-file reader with its cycle timing and plusarg helpers (`tb_vector_pkg`) and the clock, power-on reset pulse and cycle watchdog (`tb_bench_clock`); and the project's simulation model of the SRAM macro |
 | `fixtures/` | files from elsewhere (none so far) |
 
 ## Conventions
