@@ -667,7 +667,10 @@ retriggers up to MAX_EVENT; triggers closer than PRE after a previous event (sha
 trigger in the first samples after reset; out_ready random, toggling every clock, and held low
 longer than the buffer lasts (events dropped whole, counted exactly, then full recovery); a full
 descriptor FIFO; flush while an event is read and while one is open; reset mid-stream;
-out-of-range settings; orphan triggers; status_clear racing each event; random cases.
+out-of-range settings; orphan triggers; status_clear racing each event; random cases; one long
+random stream without reset (2^16 clocks at the default set: several hundred events of random
+PRE, POST and length, two stalls that fill the FIFO and the ring, counters well past 2^5, every
+FIFO entry written many times), for flop-bit toggle coverage.
 
 Checkers (``tests/readout/checkers``, bound by ``bind``): the RAM wrapper's (never read the
 address written in the same clock; read-data timing); the FIFO's (no push when full, no pop when

@@ -59,8 +59,3 @@ readout_COV_PLAN_POINTS := \
   events_dropped_saturated:any:c_events_dropped_saturated \
   pre_clamped:any:c_pre_clamped \
   post_clamped:any:c_post_clamped
-
-# The flop-bit toggles are below the target (67.3 % in the last run): the cases write too few
-# descriptors of varied content into the FIFO's upper entries and never count events or drops
-# past 2^5; the long default-set case that would move those bits is not written yet.
-readout_COV_TOGGLE_KNOWN_ISSUE := descriptor FIFO entries and counters need a long default-set case

@@ -21,7 +21,7 @@ import opah_readout_model as om  # noqa: E402
 CASES = ("isolated", "retrigger", "shared_pre", "after_reset", "ready_random", "ready_toggle",
          "ready_stall", "space_boundary", "fifo_full", "flush", "reset_mid", "settings",
          "orphan", "valid_gaps", "time_clear", "status_race", "random", "random_stress",
-         "throughput", "latency", "bypass", "ring_full_odd")
+         "throughput", "latency", "bypass", "ring_full_odd", "long_stream")
 
 
 class CaseError(Exception):

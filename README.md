@@ -94,7 +94,7 @@ the figure was written here.
 | input never refused | every valid sample accounted for | every valid sample of every case written, lost to a full ring, flushed or in reset, each count equal to the model's | `make test` (`test-readout-top`) |
 | readout rate, out_ready high | at least two samples a clock on the sample words | 2.000 samples/clock on the sample words of even-length events at both parameter sets; 1.000 sample words/clock over all events (an odd-length event's last word carries one sample) | `make test` (`test-readout-top`) |
 | latency, trigger sample to first word, buffer empty, out_ready high | printed | POST + 4 clocks for every isolated trigger (4 to 771 clocks at the defaults) | `make test` (`test-readout-top`) |
-| stream exact | every event whole, in order, drops counted exactly, no hang under any out_ready pattern | every output every cycle equal to the model's in all 22 cases at both parameter sets; 388 + 478 events read, 257 + 249 dropped, each as the model | `make test` (`test-readout-top`) |
+| stream exact | every event whole, in order, drops counted exactly, no hang under any out_ready pattern | every output every cycle equal to the model's in all 23 cases at both parameter sets; 799 + 558 events read, 2426 + 334 dropped, each as the model | `make test` (`test-readout-top`) |
 | timing at 25 MHz | no negative slack | +16.86 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis with the four macros | `make synth-readout` |
 
 ### trapezoid
@@ -144,7 +144,7 @@ the figure was written here.
 | block | proofs in `make formal` (`formal-slow`) | lines | branches | flop-bit toggles | cover points |
 |---|---|---|---|---|---|
 | shaper | 28 (5) | 100 % (158/158) | 100 % (78/78) | 100 % (1397/1397) | 16/16 |
-| readout | 12 (2) | 100 % (399/399) | 100 % (172/172) | 67.3 % (863/1282), below the 90 % target: Known issues | 32/32 |
+| readout | 12 (2) | 100 % (399/399) | 100 % (172/172) | 94.8 % (1215/1281) | 32/32 |
 | trapezoid | 25 (1) | 100 % (267/267) | 100 % (111/111) | 100.0 % (4553/4554) | 27/27 |
 | cfd | 15 (0) | 100 % (251/251) | 100 % (102/102) | 96.2 % (1498/1557) | 33/33 |
 | pileup | 7 (0) | 100 % (202/202) | 100 % (85/85) | 98.7 % (4348/4407) | 39/39 |
@@ -222,12 +222,12 @@ issues.
   specification's reduced ring of 64 it gave no answer in 15 minutes. Nothing is proved at the
   default sizes, where the ring is macro tiles. The window rules beyond the accept rule (end,
   retrigger, MAX_EVENT cut, flags) are checked by simulation, not proved.
-- Readout: flop-bit toggle coverage is 67.3 %, below the project's 90 %: the cases write too
-  few descriptors of varied content into the descriptor FIFO's upper entries and never count
-  events or drops past 2^5; a long default-set case (several hundred events of random length,
-  FIFO stalls, 2^16 clocks) is not written yet. `make coverage` reports it as this known issue
-  (`readout_COV_TOGGLE_KNOWN_ISSUE`) and still fails the block on lines, branches and cover
-  points.
+- Readout: flop-bit toggle coverage is 94.8 % (1215/1281, `make coverage`), with the long
+  default-set case `long_stream` (2^16 clocks); the bits it leaves are the descriptor FIFO
+  entries' stamp bit 15, length bits 9 and 10, trigger-count bit 7 and short flag in some
+  entries, and events_stored bits 8 to 13 and events_dropped bits 10 to 15. Bit 15 of the time
+  base and of the stamps moves once each way in a run of 2^16 clocks; where it is counted, the
+  second rise and fall is the random start state and the first reset.
 - Readout and cfd: the upper bits of the 48-bit time base and of the stamps copied from it
   never move in simulation (the time base has no preload and 2^32 clocks are out of reach), so
   the stamp's high word is 0 in every vector; bits 16 to 47 of those registers are excluded from
