@@ -31,6 +31,11 @@ COV_VFLAGS := --coverage-line --coverage-user --coverage-per-instance
 COV_TOGGLE_VFLAGS := --coverage-toggle --coverage-max-width 2048
 # Make jobs of each of the two bench groups; every Verilator build also runs $(JOBS) jobs.
 COV_JOBS := 4
+# `make coverage` runs the blocks side by side, each with these bench jobs and build jobs: six
+# blocks at 2 x 2 bench makes of 2 compile jobs keep the machine busy with about 48 compilers at
+# the most (a coverage build's compiler takes 150 to 350 MB).
+COV_BLOCK_JOBS := 2
+COV_BLOCK_BUILD_JOBS := 2
 # The makefile that included this one, so the bench runs see the same targets.
 COV_MAKEFILE := $(firstword $(MAKEFILE_LIST))
 
@@ -368,11 +373,21 @@ export COV_REPORT_AWK
 .PHONY: coverage coverage-report $(addprefix coverage-block-,$(BLOCKS)) \
   $(addprefix coverage-report-block-,$(BLOCKS))
 
+# The blocks side by side; each block's output is kept in a log and printed whole, in block order.
+COV_LOGS := $(COV_BUILD)/logs
 coverage:
+	@rm -rf $(COV_LOGS) && mkdir -p $(COV_LOGS)
+	@for block in $(BLOCKS); do \
+	  { $(MAKE) --no-print-directory -f $(COV_MAKEFILE) coverage-block-$$block \
+	      COV_JOBS=$(COV_BLOCK_JOBS) JOBS=$(COV_BLOCK_BUILD_JOBS) > $(COV_LOGS)/$$block.log 2>&1; \
+	    echo $$? > $(COV_LOGS)/$$block.rc; } & \
+	done; wait
 	@failed=""; for block in $(BLOCKS); do \
-	  $(MAKE) --no-print-directory -f $(COV_MAKEFILE) coverage-block-$$block \
+	  cat $(COV_LOGS)/$$block.log; \
+	  [ -f $(COV_LOGS)/$$block.rc ] && [ "$$(cat $(COV_LOGS)/$$block.rc)" -eq 0 ] \
 	    || failed="$$failed $$block"; \
-	done; [ -z "$$failed" ] || { echo "coverage: failed for$$failed"; exit 1; }
+	done; [ -z "$$failed" ] || { echo "coverage: failed for$$failed"; exit 1; }; \
+	echo "coverage: $(words $(BLOCKS)) blocks at target"
 
 coverage-report:
 	@failed=""; for block in $(BLOCKS); do \

@@ -62,7 +62,7 @@ Every target covers every block of `BLOCKS` in the Makefile; `make lint-block-<b
 - `make formal`: every block's complete SymbiYosys proofs (`make formal-slow` runs the ones that
   take minutes each).
 - `make coverage`: line and branch coverage of each block's RTL, toggle coverage of its flop bits
-  and its test plan's cover points; fails below 90 %.
+  and its test plan's cover points, the blocks side by side; fails below 90 %.
 - `make mutants`: the shaper's 30 one-line faults (`tests/shaper/mutants/mutants.tsv`), each on a
   copy of `rtl/`; the companion blocks have no mutant table yet and are reported as not run.
 
@@ -247,7 +247,10 @@ issues.
   lists: the pin struct with the field widths and the unpacking handed to the shared reader, the
   interface, driver, monitor and scoreboard, the block instantiation and the per-cycle play loop;
   the readers of the other per-case files (`.ref`, `.trig`) each keep their own open, comment and
-  parameter-line handling; and one block's formal harnesses repeat its instantiation.
+  parameter-line handling. The readout's and the baseline's formal harnesses repeat the block's
+  instantiation from harness to harness (the pileup's two proofs share one harness), and the
+  companion models' vector generators (`tests/<b>/model/gen_vectors.py`) repeat their small
+  file-writing helpers (hex fields, header, summary line).
 - CFD: the walk target is measured on noiseless pulses only; at the reduced parameter set the
   walk is printed, not checked. `time_gap` (in_valid low between the two interpolated samples) is
   an output the specification adds.
