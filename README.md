@@ -43,9 +43,9 @@ The test command, which CI (`.ci/run`) runs:
 make lint test elab formal coverage mutants
 ```
 
-`.ci/run` from a clean clone with an empty HOME took 22 min 19 s on this project's 8-core
-machine (2026-12-19): lint, 25 benches, elab, 80 proofs, coverage of the four blocks and the
-shaper's 30 mutants.
+`.ci/run` from a clean clone with an empty HOME took 25 min 49 s on this project's 8-core
+machine (2026-12-19): lint, 34 benches, elab, 102 proofs, coverage of the six blocks and the
+shaper's 30 mutants; it wrote 22 GB under `build/`.
 
 Every target covers every block of `BLOCKS` in the Makefile; `make lint-block-<b>`,
 `make test-block-<b>`, `make elab-block-<b>`, `make coverage-block-<b>` and
