@@ -1,5 +1,5 @@
 # Flow settings every block shares, included by flow/<block>/config.mk after it has set
-# OPAH_ROOT: the sign-off corners, hold margin, extraction rules and core count.
+# OPAH_ROOT: the sign-off corners, hold margin and core count.
 OPAH_SC_LIB_DIR := $(PDK_ROOT)/sky130A/libs.ref/sky130_fd_sc_hd/lib
 
 export PLATFORM = sky130hd
@@ -17,7 +17,7 @@ export FAST_LIB_FILES = $(OPAH_SC_LIB_DIR)/sky130_fd_sc_hd__ff_n40C_1v95.lib
 # extracted wires differ from the estimates the repair worked with.
 export HOLD_SLACK_MARGIN = 0.15
 
-# The platform's extraction rules are another library's; the kit's nominal rules match sky130A.
-export RCX_RULES = $(PDK_ROOT)/sky130A/libs.tech/openlane/rules.openrcx.sky130A.nom.calibre
+# Extraction rules: set on the flow's command line (flow/flow.mk), since the platform's
+# configuration, read after this file, would override an assignment here.
 
 export NUM_CORES := $(shell nproc)

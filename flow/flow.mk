@@ -4,8 +4,14 @@
 # and run one block at a time (`make pnr-<b>`).
 flow_work = $(abspath $(BUILD))/flow/$(1)
 FLOW_REPORT_SCRIPT = $(abspath flow/report.tcl)
+# Extraction rules: the kit's nominal OpenRCX rules for sky130A. The platform's configuration,
+# which the flow reads after a block's config.mk, sets RCX_RULES unconditionally to its own file
+# (another library's), so the rules go on the flow's command line, which no makefile assignment
+# overrides; flow/report.tcl prints the file the extraction used and fails on any other.
+OPAH_RCX_RULES = $(PDK_ROOT)/sky130A/libs.tech/openlane/rules.openrcx.sky130A.nom.calibre
 flow_make = $(MAKE) --no-print-directory -C $(call flow_work,$(1)) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(abspath flow/$(1)/config.mk) WORK_HOME=$(call flow_work,$(1))
+  DESIGN_CONFIG=$(abspath flow/$(1)/config.mk) WORK_HOME=$(call flow_work,$(1)) \
+  RCX_RULES=$(OPAH_RCX_RULES) OPAH_RCX_RULES=$(OPAH_RCX_RULES)
 # One OpenROAD run of flow/report.tcl in the flow's own environment (corners, results folders) for
 # block $(1) at stage $(2); a block's flow/<b>/report_paths.tcl, if present, adds the paths that
 # block reports on their own. The report's last line is its verdict; a report that was not

@@ -99,7 +99,22 @@ if {$stage eq "synth"} {
   } else {
     read_spef $spef
   }
-  note "stage: routed block, propagated clock, extracted parasitics (kit's nominal rules)"
+  # The parasitics come from the flow's final report step; its log names the rules file OpenRCX
+  # read (RCX-0435). flow/flow.mk passes the kit's nominal rules as OPAH_RCX_RULES.
+  set kit_rules [expr {[info exists ::env(OPAH_RCX_RULES)] ? $::env(OPAH_RCX_RULES) : ""}]
+  set extraction_log $::env(LOG_DIR)/6_report.log
+  set rcx_rules ""
+  if {[file exists $extraction_log]} {
+    set handle [open $extraction_log r]
+    regexp {RCX-0435\] Reading extraction model file (\S+)} [read $handle] -> rcx_rules
+    close $handle
+  }
+  note "stage: routed block, propagated clock, parasitics extracted by OpenRCX with $rcx_rules"
+  if {$rcx_rules eq ""} {
+    fail "no extraction rules file named in $extraction_log"
+  } elseif {$kit_rules eq "" || $rcx_rules ne $kit_rules} {
+    fail "extraction rules are not the kit's nominal rules ($kit_rules)"
+  }
   set endpoints [concat [all_registers -data_pins] [all_outputs]]
 } else {
   error "OPAH_REPORT_STAGE must be synth or final"

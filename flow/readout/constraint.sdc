@@ -13,8 +13,21 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay [expr {$clk_period * $io_fraction}] -clock clk $data_inputs
-set_output_delay [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
+# Latest arrivals (setup): the fifth of the period above.
+set_input_delay -max [expr {$clk_period * $io_fraction}] -clock clk $data_inputs
+set_output_delay -max [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
+# Earliest arrivals (hold), from the kit's ff_n40C_1v95 Liberty: a neighbouring flop beside the pin,
+# with no wire, changes its output 0.166 ns after its clock at the earliest (dfxtp_1, the least
+# clock-to-Q of the library's flops), and a receiving flop needs its input held up to 0.025 ns
+# after its clock (dfrtp_4, the largest hold requirement). The two blocks' clock trees may differ by
+# 0.1 ns at their leaves. So an input may change 0.166 - 0.1 ns after the edge, and an output must
+# hold 0.025 + 0.1 ns after it.
+set clk_to_q_min 0.166
+set flop_hold_max 0.025
+set clk_skew_between_blocks 0.1
+set_input_delay -min [expr {$clk_to_q_min - $clk_skew_between_blocks}] -clock clk $data_inputs
+set_output_delay -min [expr {-($flop_hold_max + $clk_skew_between_blocks)}] -clock clk \
+  [all_outputs]
 
 # A port is driven by a mid-size buffer of the neighbouring block and every output sees a few
 # cell inputs and a short chip-level wire.

@@ -7,10 +7,10 @@ outside the tracked files.
 
 | file | what it is |
 |---|---|
-| `flow.mk` | `synth-<block>`, `pnr-<block>` and `synth` (every block) for the top Makefile |
-| `report.tcl` | cell count, slack at both corners, constraint checks, routing and DRC checks; sources the block's `report_paths.tcl` if it has one |
+| `flow.mk` | `synth-<block>`, `pnr-<block>` and `synth` (every block) for the top Makefile; the flow's command line, with the extraction rules |
+| `report.tcl` | cell count, slack at both corners, constraint checks, routing, DRC and extraction-rules checks; sources the block's `report_paths.tcl` if it has one |
 | `gatelevel.mk` | `make gatelevel`: the shaper's synthesized netlist in Icarus and Verilator |
-| `common.mk` | settings every block's `config.mk` includes: platform, slang front end, `-noabc`, the two corners, hold margin, extraction rules |
+| `common.mk` | settings every block's `config.mk` includes: platform, slang front end, `-noabc`, the two corners, hold margin |
 | `sram_macro.mk`, `sram_prepare.sh`, `sram_power.tcl` | what a block with tiles of the kit's `sram_1rw1r_32_256_8_sky130` adds: the macro's views and corners, its LEF with the platform's layer names, its supply pins (below) |
 | `<block>/config.mk`, `<block>/constraint.sdc` | the block's ORFS settings and timing constraints, each setting with its reason |
 | `<block>/README.md` | the block's settings explained and its figures, with the date and make target of each |
@@ -26,7 +26,23 @@ Each target ends by printing `build/flow/<block>/<stage>_report.txt`, whose last
 verdict, and fails unless it is `verdict: pass`. `synth` fails on negative setup or hold slack at
 either corner or on a constraint problem (unclocked flop, unconstrained endpoint, combinational
 loop). `pnr` also fails on an unrouted net, on any detailed-route DRC violation or on a missing
-extraction. A report that could not be written fails the target too.
+extraction or on extraction rules other than the kit's nominal ones. A report that could not be
+written fails the target too.
+
+Extraction: OpenRCX with the kit's nominal rules for sky130A
+(`libs.tech/openlane/rules.openrcx.sky130A.nom.calibre` under `$(PDK_ROOT)/sky130A`). The flow
+reads a block's `config.mk` before the platform's configuration, which sets `RCX_RULES`
+unconditionally to the platform's own file (a link to the sky130hs library's rules), so an
+assignment in `config.mk` would be overridden; `flow.mk` puts `RCX_RULES` on the flow's make
+command line instead, which no makefile assignment overrides. The final report prints the rules
+file the run used and fails on any other.
+
+Port delays (every block's `constraint.sdc`): the latest arrival (`-max`) is a fifth of the period
+on every input and output, the neighbouring block's share of a boundary path; the earliest
+(`-min`) comes from the kit's fast-corner Liberty: 0.066 ns on inputs (the library's least flop
+clock-to-Q, 0.166 ns, less 0.1 ns of clock skew between two blocks' trees) and -0.125 ns on outputs
+(the largest flop hold requirement, 0.025 ns, plus the same skew), so the hold checks on port
+paths are real ones and the flow's hold repair pads them.
 
 A layout takes hours and the flow reads the sources at synthesis only; to keep editing while it
 runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr-<block>`).
@@ -34,16 +50,19 @@ runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr
 ## Blocks
 
 The last synthesis of each block (`make synth-<block>`, ideal clock, before placement); the
-block's README has the paths and the layout's status.
+block's README has the paths and the layout's status. The companion blocks' rows are from
+2026-12-19 under the present port delays: their worst hold is now an input port straight into a
+flop (0.066 ns earliest arrival), which the clock tree's insertion delay will make negative until
+the flow's hold repair after clock-tree synthesis pads it; no companion layout has been run.
 
 | block | settings and figures | macros | cells | worst setup, slow / fast | worst hold, slow / fast |
 |---|---|---|---|---|---|
 | shaper | `flow/shaper/README.md` | none | 44,776 | +18.01 ns / +30.52 ns | +0.678 ns / +0.204 ns |
-| readout | `flow/readout/README.md` | 4 | 7,086 | +16.86 ns / +18.55 ns | +0.678 ns / +0.204 ns |
-| trapezoid | `flow/trapezoid/README.md` | 2 | 17,975 | +11.84 ns / +17.04 ns | +0.678 ns / +0.204 ns |
-| cfd | `flow/cfd/README.md` | none | 9,212 | +22.42 ns / +30.88 ns | +0.678 ns / +0.204 ns |
-| pileup | `flow/pileup/README.md` (`make synth-pileup`, 2026-12-19) | none | 18,881 | +29.42 ns / +30.91 ns | +0.678 ns / +0.204 ns |
-| baseline | `flow/baseline/README.md` (`make synth-baseline`, 2026-12-19) | 2 | 4,242 | +18.36 ns / +18.99 ns | +0.678 ns / +0.204 ns |
+| readout | `flow/readout/README.md` | 4 | 7,086 | +16.86 ns / +18.55 ns | +0.158 ns / +0.090 ns |
+| trapezoid | `flow/trapezoid/README.md` | 2 | 17,975 | +11.84 ns / +17.04 ns | +0.158 ns / +0.090 ns |
+| cfd | `flow/cfd/README.md` | none | 9,212 | +22.42 ns / +30.88 ns | +0.158 ns / +0.090 ns |
+| pileup | `flow/pileup/README.md` (`make synth-pileup`, 2026-12-19) | none | 18,881 | +29.42 ns / +30.91 ns | +0.158 ns / +0.090 ns |
+| baseline | `flow/baseline/README.md` (`make synth-baseline`, 2026-12-19) | 2 | 4,242 | +18.36 ns / +18.99 ns | +0.158 ns / +0.090 ns |
 
 Layouts (`make pnr-<block>`): the shaper's, 2026-12-19, every net routed, no detailed-route DRC
 violation, +9.54 ns setup at the slow corner and +0.214 ns hold at the fast corner after

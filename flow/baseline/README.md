@@ -1,9 +1,22 @@
 # Synthesis and layout of opah_baseline
 
 The baseline restorer's settings for the project's flow (`flow/README.md`): `config.mk`,
-`constraint.sdc` (the shaper's kind: 40 ns clock, a fifth of the period as input and output delay
-on every port, `rst_n` a false path into the reset synchronizer only) and `report_paths.tcl`.
-`make synth-baseline` and `make pnr-baseline` run them in `build/flow/baseline/`.
+`constraint.sdc` (the shaper's kind, below) and `report_paths.tcl`. `make synth-baseline` and
+`make pnr-baseline` run them in `build/flow/baseline/`.
+
+## Constraints
+
+`constraint.sdc`: a 40 ns clock with 0.4 ns setup uncertainty for the board source's jitter, and
+delays on every port but `clk` and `rst_n`, each with its reason in the file:
+
+- latest arrival (`-max`): a fifth of the period, 8 ns, on every input and output, the
+  neighbouring block's clock-to-Q, buffering and chip-level wire;
+- earliest arrival (`-min`), from the kit's ff_n40C_1v95 Liberty: inputs 0.066 ns (the least
+  clock-to-Q of the library's flops, 0.166 ns of `dfxtp_1`, with no wire, less 0.1 ns that the two
+  blocks' clock trees may differ by at their leaves); outputs -0.125 ns (held 0.125 ns after the
+  edge: the largest hold requirement of the library's flops, 0.025 ns of `dfrtp_4`, plus the
+  same 0.1 ns);
+- `rst_n` a false path: it reaches only the reset synchronizer's asynchronous clears.
 
 ## The macros
 
@@ -30,16 +43,18 @@ Synthesis names the sum and baseline registers after the window's output ports
 
 ## Figures
 
-After synthesis (`make synth-baseline`, 2026-12-19; ideal clock, no wire parasitics, flop D and
-enable pins and the outputs only, as for the other blocks):
+After synthesis (`make synth-baseline`, 2026-12-19, with the `-max` and `-min` port delays above;
+ideal clock, no wire parasitics, flop D and enable pins and the outputs only, as for the other
+blocks; verdict: pass):
 
 | figure | value |
 |---|---|
 | cells | 4,242 standard cells (927 flops, 608 of them the admission line and its decision slot) and 2 macros; the report counts 4,244 instances |
 | design area | 382,673 um^2 (the two macros, 335,392 um^2, included) |
-| worst setup, slow corner | +18.36 ns, 2 cell levels: the macro's read data (launched at the falling edge, 20 ns) through the tile's read-data select into `u_window.window_rd_word_q` |
-| worst setup, fast corner | +18.99 ns, the same path |
-| worst hold | +0.678 ns slow, +0.204 ns fast (the reset synchronizer, before clock tree and hold repair) |
+| worst setup, slow corner | +18.36 ns, arrival 20.92 ns, 2 cell levels: the macro's read data (launched at the falling edge, 20 ns) through the tile's read-data select into `u_window.window_rd_word_q` |
+| worst setup, fast corner | +18.99 ns, arrival 20.53 ns, the same path |
+| worst hold, slow corner | +0.158 ns, arrival 0.076 ns, 0 cell levels: the `status_clear` pin (0.066 ns earliest arrival) straight into `u_input_stage.input_status_clear_s1` |
+| worst hold, fast corner | +0.090 ns, arrival 0.071 ns, the same path |
 
 The worst path into each group at the slow corner (`report_paths.tcl`):
 
@@ -54,4 +69,11 @@ The worst path into each group at the slow corner (`report_paths.tcl`):
 
 The macro's read data is registered before any arithmetic, so the half period after the falling
 edge carries only the tile's read select; every other path keeps more than 28 ns of the 40 ns
-period. Layout (`make pnr-baseline`) has not been run.
+period.
+
+The hold figures are before placement, with an ideal clock: the worst is an input pin that enters a
+flop with no logic in front, at the 0.066 ns earliest arrival. Once the clock tree is built, its
+insertion delay at the capturing flop comes off these input-to-flop margins, so they are expected
+to go negative until the flow's hold repair after clock-tree synthesis pads them (to
+`HOLD_SLACK_MARGIN`, 0.15 ns); that is a layout figure, and layout (`make pnr-baseline`) has not
+been run.

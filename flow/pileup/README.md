@@ -1,19 +1,29 @@
 # Synthesis and layout of opah_pileup
 
 The pile-up rejector's settings for the project's flow (`flow/README.md`): `config.mk` (sources
-from `rtl/opah_pileup.f` and the floorplan; the front end, corners, hold margin and extraction
-rules from `flow/common.mk`), `constraint.sdc` (the shaper's kind: 40 ns clock, a fifth of the
-period as input and output delay on every port, `rst_n` a false path into the reset synchronizer
-only) and `report_paths.tcl` (the record line's read and the decide unit's registers, reported on
-their own). `make synth-pileup` and `make pnr-pileup` run them in `build/flow/pileup/`. The block
-has no memory macro: the record line, 1,024 records of 4 bits (4,096 bits), is a flop array in
-`opah_ram_1r1w`, which keeps memories of at most 4,096 bits in flops.
+from `rtl/opah_pileup.f` and the floorplan; the front end, corners and hold margin from
+`flow/common.mk`), `constraint.sdc` (the shaper's kind, below) and `report_paths.tcl` (the record
+line's read and the decide unit's registers, reported on their own). `make synth-pileup` and
+`make pnr-pileup` run them in `build/flow/pileup/`. The block has no memory macro: the record
+line, 1,024 records of 4 bits (4,096 bits), is a flop array in `opah_ram_1r1w`, which keeps
+memories of at most 4,096 bits in flops.
 
 ## Settings and why
 
 - From `flow/common.mk`, as for every block: setup and hold at `slow` (ss, 100 C, 1.60 V) and
-  `fast` (ff, -40 C, 1.95 V); `SYNTH_ARGS = -noabc`; `HOLD_SLACK_MARGIN = 0.15`; the kit's
-  nominal OpenRCX rules.
+  `fast` (ff, -40 C, 1.95 V); `SYNTH_ARGS = -noabc`; `HOLD_SLACK_MARGIN = 0.15`.
+- From `flow/flow.mk`, as for every block: the kit's nominal OpenRCX rules, on the flow's command
+  line, since the platform's configuration would override them in a block's settings.
+- `constraint.sdc`: a 40 ns clock with 0.4 ns setup uncertainty for the board source's jitter, and
+  delays on every port but `clk` and `rst_n`, each with its reason in the file:
+  - latest arrival (`-max`): a fifth of the period, 8 ns, on every input and output, the
+    neighbouring block's clock-to-Q, buffering and chip-level wire;
+  - earliest arrival (`-min`), from the kit's ff_n40C_1v95 Liberty: inputs 0.066 ns (the least
+    clock-to-Q of the library's flops, 0.166 ns of `dfxtp_1`, with no wire, less 0.1 ns that the
+    two blocks' clock trees may differ by at their leaves); outputs -0.125 ns (held 0.125 ns after
+    the edge: the largest hold requirement of the library's flops, 0.025 ns of `dfrtp_4`, plus the
+    same 0.1 ns);
+  - `rst_n` a false path: it reaches only the reset synchronizer's asynchronous clears.
 - Flat synthesis (the flow's default): the block is the line's flop array with its 1,024-way read
   multiplexer and a few counters; no unit gains from a kept hierarchy.
 - Floorplan: 720 x 720 um die, core 10 um inside: about 44 % utilization of the synthesized cell
@@ -24,19 +34,27 @@ has no memory macro: the record line, 1,024 records of 4 bits (4,096 bits), is a
 Targets: the requirements' 25 MHz clock (40 ns) with no negative setup or hold slack at either
 corner.
 
-After synthesis (`make synth-pileup`, 2026-12-19; ideal clock, no wire parasitics, flop D and
-enable pins and the outputs only, as for the shaper):
+After synthesis (`make synth-pileup`, 2026-12-19, with the `-max` and `-min` port delays above;
+ideal clock, no wire parasitics, flop D and enable pins and the outputs only, as for the shaper;
+verdict: pass):
 
 | figure | value |
 |---|---|
 | cells | 18,881 logic cells, of which 4,662 flops (4,096 of them the record line) |
 | design area | 216,341 um^2 (flops about 116,000 um^2) |
-| worst setup, slow corner | +29.42 ns, arrival 9.88 ns (8 ns of it the input delay), 3 cell levels: the `flush` pin to the s1 stamp's enable (`u_input_stage.input_stamp_s1[0]`) |
+| worst setup, slow corner | +29.42 ns, arrival 9.88 ns (8 ns of it the latest input arrival), 3 cell levels: the `flush` pin to the s1 stamp's enable (`u_input_stage.input_stamp_s1[0]`) |
 | line read, slow corner | +31.59 ns, arrival 7.68 ns, 14 cell levels: the write pointer through the read-address subtract and the 1,024-way read multiplexer into the read register (`u_line.u_ram.g_flops.u_flop_array.rd_data[0]`) |
 | decide registers, slow corner | +32.90 ns, arrival 6.54 ns, 19 cell levels: the s2 restart flag through the age compare into the registered post flag (`u_decide.decide_post_s3`) |
-| worst setup, fast corner | +30.91 ns, 3 cell levels: the same `flush` path; the line read has +37.10 ns there |
-| worst hold | +0.678 ns slow, +0.204 ns fast (a slot register to the next, before clock tree and hold repair) |
+| worst setup, fast corner | +30.91 ns, arrival 8.62 ns, 3 cell levels: the same `flush` path; the line read has +37.10 ns there, the decide registers +37.53 ns |
+| worst hold, slow corner | +0.158 ns, arrival 0.076 ns, 0 cell levels: the `counters_clear` pin (0.066 ns earliest arrival) straight into `u_input_stage.input_counters_clear_s1` |
+| worst hold, fast corner | +0.090 ns, arrival 0.071 ns, the same path |
 
 The recovery check of the unbuffered reset net is not part of these figures; it is timed after
-the clock tree and the reset buffering, in `make pnr-pileup`. Layout (`make pnr-pileup`) has not
-been run.
+the clock tree and the reset buffering, in `make pnr-pileup`.
+
+The hold figures are before placement, with an ideal clock: the worst is an input pin that enters a
+flop with no logic in front, at the 0.066 ns earliest arrival. Once the clock tree is built, its
+insertion delay at the capturing flop comes off these input-to-flop margins, so they are expected
+to go negative until the flow's hold repair after clock-tree synthesis pads them (to
+`HOLD_SLACK_MARGIN`, 0.15 ns); that is a layout figure, and layout (`make pnr-pileup`) has not been
+run.

@@ -1,9 +1,22 @@
 # Synthesis and layout of opah_trapezoid
 
 The trapezoidal filter's settings for the project's flow (`flow/README.md`): `config.mk`,
-`constraint.sdc` (the shaper's kind: 40 ns clock, a fifth of the period as input and output delay
-on every port, `rst_n` a false path into the reset synchronizer only) and `report_paths.tcl`.
-`make synth-trapezoid` and `make pnr-trapezoid` run them in `build/flow/trapezoid/`.
+`constraint.sdc` (the shaper's kind, below) and `report_paths.tcl`. `make synth-trapezoid` and
+`make pnr-trapezoid` run them in `build/flow/trapezoid/`.
+
+## Constraints
+
+`constraint.sdc`: a 40 ns clock with 0.4 ns setup uncertainty for the board source's jitter, and
+delays on every port but `clk` and `rst_n`, each with its reason in the file:
+
+- latest arrival (`-max`): a fifth of the period, 8 ns, on every input and output, the
+  neighbouring block's clock-to-Q, buffering and chip-level wire;
+- earliest arrival (`-min`), from the kit's ff_n40C_1v95 Liberty: inputs 0.066 ns (the least
+  clock-to-Q of the library's flops, 0.166 ns of `dfxtp_1`, with no wire, less 0.1 ns that the two
+  blocks' clock trees may differ by at their leaves); outputs -0.125 ns (held 0.125 ns after the
+  edge: the largest hold requirement of the library's flops, 0.025 ns of `dfrtp_4`, plus the
+  same 0.1 ns);
+- `rst_n` a false path: it reaches only the reset synchronizer's asynchronous clears.
 
 ## The macros
 
@@ -27,16 +40,18 @@ increment and the clamp of each scale).
 
 ## Figures
 
-After synthesis (`make synth-trapezoid`, 2026-12-19; ideal clock, no wire parasitics, flop D and
-enable pins and the outputs only, as for the shaper and the readout buffer):
+After synthesis (`make synth-trapezoid`, 2026-12-19, with the `-max` and `-min` port delays above;
+ideal clock, no wire parasitics, flop D and enable pins and the outputs only, as for the shaper
+and the readout buffer; verdict: pass):
 
 | figure | value |
 |---|---|
 | cells | 17,975 standard cells (4,551 flops, 4,096 of them delay line 1) and 2 macros; the report counts 17,977 instances |
 | design area | 572,977 um^2 (the two macros, 336,978 um^2 with their tile logic, included) |
 | worst setup, slow corner | +11.84 ns, 21 cell levels: line 2's macro read data (launched at the falling edge, 20 ns) through the tile's read-data select, the partner select and the d subtraction into `u_comb.comb_d_s2[17]` |
-| worst setup, fast corner | +17.04 ns, the same path |
-| worst hold | +0.678 ns slow, +0.204 ns fast (the reset synchronizer, before clock tree and hold repair) |
+| worst setup, fast corner | +17.04 ns, arrival 22.52 ns, the same path |
+| worst hold, slow corner | +0.158 ns, arrival 0.076 ns, 0 cell levels: the `status_clear` pin (0.066 ns earliest arrival) straight into `u_input_stage.input_status_clear_s1` |
+| worst hold, fast corner | +0.090 ns, arrival 0.071 ns, the same path |
 
 The worst path into each stage at the slow corner (`report_paths.tcl`):
 
@@ -50,4 +65,11 @@ The worst path into each stage at the slow corner (`report_paths.tcl`):
 | energy scale, `scale_out_data` | +25.52 ns | 13.79 ns | 28 |
 
 The macro gives its read data after the falling edge, so line 2's partner has half a period;
-it is the worst path and keeps more than 11 ns. Layout (`make pnr-trapezoid`) has not been run.
+it is the worst path and keeps more than 11 ns.
+
+The hold figures are before placement, with an ideal clock: the worst is an input pin that enters a
+flop with no logic in front, at the 0.066 ns earliest arrival. Once the clock tree is built, its
+insertion delay at the capturing flop comes off these input-to-flop margins, so they are expected
+to go negative until the flow's hold repair after clock-tree synthesis pads them (to
+`HOLD_SLACK_MARGIN`, 0.15 ns); that is a layout figure, and layout (`make pnr-trapezoid`) has not
+been run.
