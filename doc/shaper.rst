@@ -62,7 +62,7 @@ DATA_W      16      ADC, output and threshold width (signed integer)
 COEF_W      27      coefficient width, signed
 COEF_FRAC   24      coefficient fraction bits (Q2.24 at the defaults)
 SECTIONS    3       cascaded biquad sections
-GUARD_W     12      fraction bits of the internal sample
+GUARD_W     17      fraction bits of the internal sample (see Error budget)
 =========== ======= ==========================================================
 
 Derived constants:
@@ -70,10 +70,10 @@ Derived constants:
 ============ ================================ =========== ================================
 constant     definition                       default     why
 ============ ================================ =========== ================================
-SAMPLE_W     DATA_W + GUARD_W                 28          internal sample width
+SAMPLE_W     DATA_W + GUARD_W                 33          internal sample width
 LATENCY      SECTIONS + 2                     5           input stage, sections, output
 FRAME_BITS   SECTIONS x 5 x COEF_W            405         one complete coefficient frame
-ACC_W        COEF_W + SAMPLE_W + 2            57          exact sum, see below
+ACC_W        COEF_W + SAMPLE_W + 2            62          exact sum, see below
 COUNT_W      clog2(FRAME_BITS + 2)            9           bit counter, saturating
 ============ ================================ =========== ================================
 
@@ -132,9 +132,9 @@ quantity                    format                               default width
 =========================== ==================================== =========================
 ADC, output, threshold      signed integer                       16
 coefficient                 signed, COEF_FRAC fraction bits      27, Q2.24, [-4, 4)
-internal sample             signed, DATA_W integer bits and      28
+internal sample             signed, DATA_W integer bits and      33
                             GUARD_W fraction bits
-accumulator, pre-term       signed, COEF_FRAC + GUARD_W fraction ACC_W = 57
+accumulator, pre-term       signed, COEF_FRAC + GUARD_W fraction ACC_W = 62
                             bits, exact
 =========================== ==================================== =========================
 
@@ -180,27 +180,83 @@ initial state), outside saturation, the output error has two parts:
 
 * the output rounding, at most 0.5 LSB;
 * each section's internal rounding error, at most 2^-(GUARD_W+1) LSB per sample, fed through the
-  section's recursive part 1/A_k(z) and every later section H_k+1 ... H_SECTIONS. Its worst case
-  is 2^-(GUARD_W+1) x ||g_k||_1, with g_k the impulse response from section k's rounding point to
-  the output.
+  section's recursive part 1/A_k(z) and every later section H_(k+1) ... H_(SECTIONS-1). Its worst
+  case is 2^-(GUARD_W+1) x ||g_k||_1, with g_k the impulse response from section k's rounding
+  point to the output.
 
-Worst-case internal error of one section, 1/A(z) alone (unit gain elsewhere), GUARD_W = 12:
+A filter's worst-case internal bound is the sum over its sections, E = 2^-(GUARD_W+1) x
+(||g_0||_1 + ... + ||g_(SECTIONS-1)||_1), at the defaults 2^-18 times the sum. Its output is
+guaranteed within 0.5 + E LSB of ``sosfilt``, so within 2 LSB when E <= 1.5 LSB, that is when the
+sum of the ||g_k||_1 is at most 1.5 x 2^(GUARD_W+1) = 393,216.
 
-=========== ============ =========== ==========================
-pole radius pole angle   ||1/A||_1   2^-13 x ||1/A||_1 (LSB)
-=========== ============ =========== ==========================
-0.99        pi/16        327         0.04
-0.995       pi/16        652         0.08
-0.999       pi/16        3254        0.40
-0.999       pi/4         854         0.10
-=========== ============ =========== ==========================
+**Why GUARD_W = 17.** 1/A(z) amplifies the internal rounding most near DC. A double real pole p,
+as in an RC^n shaper, gives ||1/A||_1 = 1/(1-p)^2: at tau = 5 us and 40 ns, p = exp(-40 ns / 5 us)
+= 0.99203 and ||1/A||_1 is about 15,750, so three such sections of unity DC gain have E = 0.18 LSB
+with 17 guard bits, where 12 would give 5.76 LSB. Each guard bit halves E. 16 guard bits are not
+enough for the requirement's own tone case, C below: its E would be 1.85 LSB and 0.5 + E =
+2.35 LSB, above the 2 LSB target; with 17 its E is 0.93 LSB and 0.5 + E = 1.43 LSB.
 
-With three such sections the bound stays under 1.5 LSB, so 0.5 + 1.2 < 2 LSB holds for pole radii
-up to about 0.999 at pole angles from about pi/16; closer to DC or to the unit circle the bound
-grows as 1/((1-r) sin(angle)). Rounded to the output LSB instead (GUARD_W = 0), the same 0.999
-section alone could err by 1600 LSB and show limit cycles. The top-level accuracy test
-(``make test``) computes the bound for each of its filters from the quantized coefficients and
-prints it beside the measured error.
+Worst-case internal error of one section, 1/A(z) alone (unit gain elsewhere), GUARD_W = 17:
+
+=========== ============= =========== ==========================
+pole radius pole angle    ||1/A||_1   2^-18 x ||1/A||_1 (LSB)
+=========== ============= =========== ==========================
+0.99        pi/16         327         0.0012
+0.995       pi/16         652         0.0025
+0.999       pi/16         3254        0.012
+0.999       pi/4          854         0.0033
+0.99203     0 (double     15750       0.060
+            real pole)
+=========== ============= =========== ==========================
+
+Closer to DC or to the unit circle ||1/A||_1 grows as 1/((1-r) sin(angle)) for a conjugate pair
+and as 1/(1-p)^2 for a double real pole. Rounded to the output LSB instead (GUARD_W = 0), the
+0.999, pi/16 section alone could err by 1600 LSB and show limit cycles.
+
+Whole filters, from their quantized coefficients, GUARD_W = 17: the filters of the top-level
+accuracy cases (Verification plan). A, B and C are given as {b0, b1, b2, a1, a2} words:
+
+* A, ``rc6_tau5us``: an RC^6 shaper of unity DC gain, tau = 5 us, all three sections
+  {1065, 0, 0, -33287067, 16510917} (a double real pole at exp(-40 ns / 5 us));
+* B, ``butterworth_50k_dc``: a sixth-order Butterworth low-pass at 50 kHz, unity DC gain in every
+  section, {654, 1309, 654, -33149390, 16374792}, {656, 1313, 656, -33256280, 16481690},
+  {660, 1320, 660, -33443018, 16668442};
+* C, ``tone_butterworth_20k``: the same Butterworth at 20 kHz, {105, 211, 105, -33391870,
+  16615076}, {106, 211, 106, -33435169, 16658375}, {106, 212, 106, -33510413, 16733621}.
+
+======================== ============== ============ ========= ======== ======== =========
+case                     filter         largest pole sum of    E (LSB)  0.5 + E  rms (LSB)
+                                        radius       ||g_k||_1          (LSB)
+======================== ============== ============ ========= ======== ======== =========
+``tone``                 Butterworth    0.98708      2,492     0.0095   0.510    0.00028
+                         200 kHz
+``impulse_near_circle``  pole pairs     0.99900      1,753     0.0067   0.507    0.00007
+                         0.995, 0.999,
+                         0.9
+``throughput``           Bessel 1 MHz   0.87434      68        0.0003   0.5003   0.00002
+``rc6_tau5us``           A              0.99203      47,171    0.180    0.680    0.0023
+``butterworth_50k_dc``   B              0.99675      38,995    0.149    0.649    0.0022
+``tone_butterworth_20k`` C              0.99870      242,698   0.926    1.426    0.0085
+======================== ============== ============ ========= ======== ======== =========
+
+E is the guaranteed worst case of the internal error, and 0.5 + E of the output error; the
+top-level test fails a case above 0.5 + E or above 2 LSB. Every case above has a sum of
+||g_k||_1 under 393,216, so all six, C included, are within the 2 LSB guarantee. The rms column
+is the statistical figure: the expected size of the internal error when the rounding errors are
+independent from sample to sample and uniform over one internal LSB (rms 2^-GUARD_W / sqrt(12)
+each), that is 2^-GUARD_W / sqrt(12) x sqrt(||g_0||_2^2 + ... + ||g_(SECTIONS-1)||_2^2); for C
+the ||g_k||_2 are 1603, 2205 and 2759. It is what a busy input typically shows, not a limit: an
+input whose rounding errors line up over the length of g_k (a slow or periodic one) comes closer
+to E.
+
+Filters covered by the worst-case bound at the defaults include the RC^6 shaper of unity DC gain,
+three equal sections as A, up to tau = 14 us (sum 367,384, E = 1.40 LSB; the sum passes 393,216
+between 14.4 and 14.5 us), and the sixth-order Butterworth low-pass (bilinear, unity DC gain in
+every section) down to a cutoff of 16 kHz (sum 379,809, E = 1.45 LSB; the sum passes 393,216
+between 15.6 and 15.7 kHz), both with every coefficient rounded to nearest. A stable filter whose
+sum is larger has no 2 LSB guarantee; its bound is 0.5 + E. The top-level accuracy test (``make
+test``) computes E for each of its filters from the quantized coefficients and prints 0.5 + E
+beside the measured error.
 
 Pipeline
 ========
@@ -285,7 +341,7 @@ ends in two rows; one carry-propagate adder, the truncation and the clamp follow
 register. The coefficient is the Booth-recoded operand (it is static, so its recoding is off the
 loop); the sample selects the multiples. -a1 y is formed by inverting the Booth digit signs of
 a1, so there is no negation of y and no overflow at a1 = -4. This is the block's critical path:
-Booth select, about eight compressor levels, a 57-bit adder and a clamp within 40 ns.
+Booth select, about eight compressor levels, a 62-bit adder and a clamp within 40 ns.
 
 The arithmetic is written out: no ``*`` operator in the RTL. ``opah_booth_pp`` makes the partial
 product rows of one multiply, ``opah_csa_tree`` reduces N rows to two with 3:2 compressors, and
@@ -320,7 +376,8 @@ Flush
 
 ``flush`` high at an edge clears every section's x1, x2, y1, y2 and P and every slot's valid (s1
 through the output pins), so the samples on the pins in the LATENCY cycles ending with the flush
-cycle never appear. Those samples set no flag. Coefficients, swap markers in flight, sticky flags
+cycle never appear. Those samples set no flag at the flush edge or later; a ``sat_sticky`` bit
+that one of them set at an earlier edge stays. Coefficients, swap markers in flight, sticky flags
 and the loader are untouched; a swap reaching a section in a flush cycle still loads the active
 set (P is cleared, not recomputed). The discriminator disarms.
 
@@ -360,7 +417,9 @@ at the edge and counted in a saturating bit counter (it stops at FRAME_BITS + 1)
 the chain's far end (its MSB) at all times, so in the cycle of a host's k-th load (k from 0)
 ``coef_sdo`` shows bit k, in send order, of the frame that was in the chain before: a host reads
 back the previous shadow contents while it shifts a new frame in, and several blocks daisy-chain
-``coef_sdo`` to ``coef_data``. After reset the chain holds the reset set, so its readback is the
+``coef_sdo`` to ``coef_data``. Chained blocks share ``coef_load`` and ``coef_commit``: the host
+commits after every FRAME_BITS loads, so until the last commit each block runs with the frame
+passing through it. After reset the chain holds the reset set, so its readback is the
 passthrough frame.
 
 Commit
@@ -480,9 +539,10 @@ releases it two edges after ``rst_n`` is high; every flop of the block takes tha
 asynchronous reset. Asserting ``rst_n`` mid-stream clears all state, flags and output pins at
 once, within the clock. No flop relies on an initial value.
 
-Release timing: if ``rst_n`` is high at edges r and r+1 (and stays high), the block's flops leave
-reset after edge r+1; the first inputs captured are those on the pins in cycle r+1, captured at
-edge r+2. Every output is at its reset value (0) up to and including cycle r+1.
+Release timing: if ``rst_n`` rises between edges r-1 and r and stays high (a pulse that lies
+between those two edges included), the block's flops leave reset after edge r+1; the first inputs
+captured are those on the pins in cycle r+1, captured at edge r+2. Every output is at its reset
+value (0) up to and including cycle r+1.
 
 ``status_clear`` high in cycle c clears ``sat_sticky`` and ``coef_error`` at edge c+1; a new set
 event at the same edge wins over the clear. A rejected or refused commit or a refused load in cycle
@@ -546,7 +606,14 @@ the three loader pins as a host would; a scoreboard compares ``out_data``, ``out
 * a coefficient swap while adc_valid toggles, on valid and empty slots, and two swaps close
   together;
 * random stable filters with random valid patterns and overrange samples; bad frames; flush and
-  reset in operation.
+  reset in operation;
+* ``reset_pulse``: ``rst_n`` pulses low for 5 to 15 ns inside one cycle, high at every rising
+  edge, amid swaps in flight and a half-shifted frame: every output 0 at once, the flops leave
+  reset after the second edge after ``rst_n`` rose (Release timing), every checker silent;
+* the filters A, B and C of the Error budget, each after a frame load, a commit and one flush,
+  with adc_valid high every cycle: ``rc6_tau5us``, adc_data 30000 for 12,000 samples and then 0
+  for 12,000; ``butterworth_50k_dc``, 19356 for 12,000 samples; ``tone_butterworth_20k``, a 10 kHz
+  tone of amplitude 20,000 with gaussian noise of sigma 2,000, 30,000 samples.
 
 Targets, measured by ``make test`` and failing above the requirement:
 
@@ -557,13 +624,25 @@ latency adc_valid to out_valid,     <= 6 clocks;      cycle count of every sampl
 to trig_pulse                       design: 5         top bench
 throughput                          1 sample / clock  a long run with adc_valid held high:
                                                       one output every clock
-accuracy against float64 sosfilt    <= 2 LSB          largest error on stable filters,
-                                                      outside saturation
+accuracy against float64 sosfilt    <= 2 LSB          largest error outside saturation
+                                                      over the cases ``tone``,
+                                                      ``impulse_near_circle``,
+                                                      ``throughput``, ``rc6_tau5us``,
+                                                      ``butterworth_50k_dc`` and
+                                                      ``tone_butterworth_20k``; 2 LSB is
+                                                      guaranteed on the stable filters
+                                                      with E <= 1.5 LSB, all six cases
+                                                      included (Error budget)
 =================================== ================= ====================================
 
-The accuracy target is the requirement's at the default parameters. The reduced test set
-(GUARD_W = 4) has a larger error budget; there the benches check bit-exactness against the model,
-not the 2 LSB figure.
+The accuracy target is the requirement's at the default parameters. It is guaranteed for the
+stable filters whose worst-case bound from the Error budget is at most 2 LSB, that is whose sum
+over the sections of 2^-(GUARD_W+1) x ||g_k||_1 is at most 1.5 LSB (a sum of the ||g_k||_1 of at
+most 393,216): among them the RC^6 shaper of unity DC gain up to tau = 14 us and the sixth-order
+Butterworth low-pass down to 16 kHz. Every accuracy case is inside that range,
+``tone_butterworth_20k`` with the largest bound (1.43 LSB). A stable filter beyond it has no
+2 LSB guarantee. The reduced test set (GUARD_W = 4) has a larger error budget; there the benches
+check bit-exactness against the model, not the 2 LSB figure.
 
 Cover points: swap on a valid and on an empty slot in every section; clamp high and low in every
 section; a refused load, a refused commit, each wrong-count class; trigger fired, re-armed, and

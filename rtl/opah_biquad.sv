@@ -5,8 +5,8 @@ module opah_biquad #(
     parameter int DATA_W = 16,
     parameter int COEF_W = 27,
     parameter int COEF_FRAC = 24,
-    parameter int GUARD_W = 12,
-    parameter int INPUT_FRAC_W = 12,
+    parameter int GUARD_W = opah_pkg::GUARD_W_DEFAULT,
+    parameter int INPUT_FRAC_W = opah_pkg::GUARD_W_DEFAULT,
     parameter type slot_t = opah_pkg::slot_t,
     parameter type coef_set_t = opah_pkg::coef_set_t
 ) (

@@ -19,7 +19,9 @@ module opah_output_stage #(
 
   localparam int SAMPLE_W = DATA_W + GUARD_W;
   // Half an output LSB in the internal format.
-  localparam logic signed [SAMPLE_W-1:0] OUTPUT_ROUND_HALF = SAMPLE_W'(1) <<< (GUARD_W - 1);
+  // A one-bit pattern, not a cast of the int 1: slang calls that cast useless where SAMPLE_W is 32.
+  localparam logic signed [SAMPLE_W-1:0] OUTPUT_ROUND_HALF =
+      {{(SAMPLE_W - 1) {1'b0}}, 1'b1} <<< (GUARD_W - 1);
 
   if ($bits(section_output_slot_s4.data) != SAMPLE_W) begin : g_slot_width_check
     $error("opah_output_stage: slot_t data must be DATA_W + GUARD_W bits wide");

@@ -9,7 +9,7 @@ package opah_pkg;
   localparam int COEF_W_DEFAULT = 27;
   localparam int COEF_FRAC_DEFAULT = 24;
   localparam int SECTIONS_DEFAULT = 3;
-  localparam int GUARD_W_DEFAULT = 12;
+  localparam int GUARD_W_DEFAULT = 17;
 
   // Coefficient words per section, in frame order b0, b1, b2, a1, a2.
   localparam int WORDS_PER_SECTION = 5;

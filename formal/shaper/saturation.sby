@@ -24,12 +24,12 @@ exact_later: timeout 900
 smtbmc bitwuzla
 
 [script]
-clamp_section0: read_slang --top saturation_harness -G DATA_W=16 -G COEF_W=27 -G COEF_FRAC=24 -G GUARD_W=12 -G INPUT_FRAC_W=0 -G EXACT=0 -G RANGE=0 -F rtl/opah_shaper.f saturation_harness.sv
-clamp_later: read_slang --top saturation_harness -G DATA_W=16 -G COEF_W=27 -G COEF_FRAC=24 -G GUARD_W=12 -G INPUT_FRAC_W=12 -G EXACT=0 -G RANGE=0 -F rtl/opah_shaper.f saturation_harness.sv
+clamp_section0: read_slang --top saturation_harness -G DATA_W=16 -G COEF_W=27 -G COEF_FRAC=24 -G GUARD_W=17 -G INPUT_FRAC_W=0 -G EXACT=0 -G RANGE=0 -F rtl/opah_shaper.f saturation_harness.sv
+clamp_later: read_slang --top saturation_harness -G DATA_W=16 -G COEF_W=27 -G COEF_FRAC=24 -G GUARD_W=17 -G INPUT_FRAC_W=17 -G EXACT=0 -G RANGE=0 -F rtl/opah_shaper.f saturation_harness.sv
 range_section0: read_slang --top saturation_harness -G DATA_W=4 -G COEF_W=6 -G COEF_FRAC=3 -G GUARD_W=1 -G INPUT_FRAC_W=0 -G EXACT=0 -G RANGE=1 -F rtl/opah_shaper.f saturation_harness.sv
 range_later: read_slang --top saturation_harness -G DATA_W=4 -G COEF_W=6 -G COEF_FRAC=3 -G GUARD_W=1 -G INPUT_FRAC_W=1 -G EXACT=0 -G RANGE=1 -F rtl/opah_shaper.f saturation_harness.sv
-range_default_section0: read_slang --top saturation_harness -G DATA_W=16 -G COEF_W=27 -G COEF_FRAC=24 -G GUARD_W=12 -G INPUT_FRAC_W=0 -G EXACT=0 -G RANGE=1 -F rtl/opah_shaper.f saturation_harness.sv
-range_default_later: read_slang --top saturation_harness -G DATA_W=16 -G COEF_W=27 -G COEF_FRAC=24 -G GUARD_W=12 -G INPUT_FRAC_W=12 -G EXACT=0 -G RANGE=1 -F rtl/opah_shaper.f saturation_harness.sv
+range_default_section0: read_slang --top saturation_harness -G DATA_W=16 -G COEF_W=27 -G COEF_FRAC=24 -G GUARD_W=17 -G INPUT_FRAC_W=0 -G EXACT=0 -G RANGE=1 -F rtl/opah_shaper.f saturation_harness.sv
+range_default_later: read_slang --top saturation_harness -G DATA_W=16 -G COEF_W=27 -G COEF_FRAC=24 -G GUARD_W=17 -G INPUT_FRAC_W=17 -G EXACT=0 -G RANGE=1 -F rtl/opah_shaper.f saturation_harness.sv
 exact_section0: read_slang --top saturation_harness -G DATA_W=4 -G COEF_W=4 -G COEF_FRAC=2 -G GUARD_W=1 -G INPUT_FRAC_W=0 -G EXACT=1 -G RANGE=1 -F rtl/opah_shaper.f saturation_harness.sv
 exact_later: read_slang --top saturation_harness -G DATA_W=4 -G COEF_W=4 -G COEF_FRAC=2 -G GUARD_W=1 -G INPUT_FRAC_W=1 -G EXACT=1 -G RANGE=1 -F rtl/opah_shaper.f saturation_harness.sv
 prep -top saturation_harness

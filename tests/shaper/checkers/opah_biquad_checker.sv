@@ -2,11 +2,11 @@
 // Slot handshake, state hold, output range, coefficient swap, clamp direction, the closing sum and
 // pre-term against `*` arithmetic, and the epoch of the set the pre-term register was formed with.
 module opah_biquad_checker #(
-    parameter  int DATA_W       = 16,
-    parameter  int COEF_W       = 27,
-    parameter  int COEF_FRAC    = 24,
-    parameter  int GUARD_W      = 12,
-    parameter  int INPUT_FRAC_W = 12,
+    parameter  int DATA_W       = opah_pkg::DATA_W_DEFAULT,
+    parameter  int COEF_W       = opah_pkg::COEF_W_DEFAULT,
+    parameter  int COEF_FRAC    = opah_pkg::COEF_FRAC_DEFAULT,
+    parameter  int GUARD_W      = opah_pkg::GUARD_W_DEFAULT,
+    parameter  int INPUT_FRAC_W = opah_pkg::GUARD_W_DEFAULT,
     localparam int SAMPLE_W     = DATA_W + GUARD_W,
     localparam int X_W          = DATA_W + INPUT_FRAC_W,
     localparam int ACC_W        = COEF_W + SAMPLE_W + 2,
@@ -195,8 +195,18 @@ module opah_biquad_checker #(
   logic signed [CHK_W-1:0] epoch_pre_term;
   assign epoch_pre_term = pre_term_of(active_pre_set, epoch_xa_q, epoch_xb_q, epoch_yb_q);
 
+  // rst_n fell since the last rising edge. The section's flops reset at once, so a reset pulse that
+  // starts and ends between two edges ends the checks in flight at the next edge, where rst_n
+  // itself reads high again; a longer reset is low at that edge anyway.
+  int unsigned rst_n_falls = 0;
+  int unsigned rst_n_falls_at_edge = 0;
+  logic        reset_since_edge;
+  always @(negedge rst_n) rst_n_falls <= rst_n_falls + 1;
+  always @(posedge clk) rst_n_falls_at_edge <= rst_n_falls;
+  assign reset_since_edge = rst_n_falls != rst_n_falls_at_edge;
+
   logic checks_off;
-  assign checks_off = !rst_n || !reset_seen;
+  assign checks_off = !rst_n || reset_since_edge || !reset_seen;
 
   // Last cycle's values: what each register should have taken at the edge that starts this cycle.
   typedef struct packed {
@@ -352,15 +362,16 @@ module opah_biquad_checker #(
   else $error("opah_biquad_checker: flush left filter state");
 
   // In reset every register is at its reset value: state zero, the active set the passthrough.
-  // Checked at the edges where the sampled reset is low, from the second such edge of the run on:
-  // at the very first edge a flop whose reset was low from time zero has seen no reset event yet.
+  // Checked at the edges where the sampled reset is low, and at the first edge after a reset pulse
+  // that lay between two edges (no edge has moved a flop since), from the second edge of the run
+  // on: at the very first edge a flop whose reset was low from time zero has seen no reset event.
   logic reset_state;
   assign reset_state = section_out_slot_s1 == '0 && state_x1_q == '0 && state_x2_q == '0 &&
       state_y1_q == '0 && state_y2_q == '0 && state_pre_term_q == '0 &&
       active_set == PASSTHROUGH_SET;
 
   a_reset_values :
-  assert property (@(posedge clk) !rst_n && reset_seen |-> reset_state)
+  assert property (@(posedge clk) (!rst_n || reset_since_edge) && reset_seen |-> reset_state)
   else $error("opah_biquad_checker: a register is not at its reset value during reset");
 
   c_swap_on_valid :

@@ -25,6 +25,18 @@ module opah_coef_loader_checker #(
     input logic                               frame_bad_q
 );
 
+  // rst_n fell since the last rising edge. The unit's flops reset at once, so a reset pulse that
+  // starts and ends between two edges ends the checks in flight at the next edge, where rst_n
+  // itself reads high again; a longer reset is low at that edge anyway.
+  int unsigned rst_n_falls = 0;
+  int unsigned rst_n_falls_at_edge = 0;
+  logic        reset_since_edge;
+  logic        checks_off;
+  always @(negedge rst_n) rst_n_falls <= rst_n_falls + 1;
+  always @(posedge clk) rst_n_falls_at_edge <= rst_n_falls;
+  assign reset_since_edge = rst_n_falls != rst_n_falls_at_edge;
+  assign checks_off = !rst_n || reset_since_edge;
+
   // What the specification says the unit must do this cycle, from its own state and pins.
   logic load_refused;
   logic commit_refused;
@@ -54,16 +66,16 @@ module opah_coef_loader_checker #(
   end
 
   a_busy_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_busy == (|accepted_history_q))
+  assert property (@(posedge clk) disable iff (checks_off) coef_busy == (|accepted_history_q))
   else $error("coef_busy is not high exactly SECTIONS cycles after an accepted commit");
 
   a_busy_run :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       loader_input_swap_s0 |=> coef_busy [* SECTIONS] ##1 !coef_busy)
   else $error("coef_busy run after an accepted commit is not SECTIONS cycles");
 
   a_swap_only_when_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n) loader_input_swap_s0 == commit_accepted)
+  assert property (@(posedge clk) disable iff (checks_off) loader_input_swap_s0 == commit_accepted)
   else
     $error(
         "swap marker %0b, but the commit check says %0b (count %0d, bad %0b, busy %0b)",
@@ -75,20 +87,20 @@ module opah_coef_loader_checker #(
     );
 
   a_no_swap_on_refusal :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (commit_refused || commit_rejected) |-> !loader_input_swap_s0)
   else $error("a refused or rejected commit issued the swap marker");
 
   a_chain_frozen_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_busy |=> $stable(shadow_chain_q))
+  assert property (@(posedge clk) disable iff (checks_off) coef_busy |=> $stable(shadow_chain_q))
   else $error("the shadow chain changed in a busy cycle");
 
   a_count_frozen_while_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_busy |=> $stable(bit_count_q))
+  assert property (@(posedge clk) disable iff (checks_off) coef_busy |=> $stable(bit_count_q))
   else $error("the bit counter changed in a busy cycle");
 
   a_chain_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) shift_accepted |=> shadow_chain_q == {$past(
+  assert property (@(posedge clk) disable iff (checks_off) shift_accepted |=> shadow_chain_q == {$past(
       shadow_chain_q[FRAME_BITS-2:0]
   ), $past(
       coef_data
@@ -96,40 +108,42 @@ module opah_coef_loader_checker #(
   else $error("an accepted load did not shift coef_data into the chain");
 
   a_chain_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !shift_accepted |=> $stable(shadow_chain_q))
+  assert property (@(posedge clk) disable iff (checks_off) !shift_accepted |=> $stable(
+      shadow_chain_q
+  ))
   else $error("the shadow chain changed without an accepted load");
 
   a_count_saturates :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(bit_count_q) <= FRAME_BITS + 1)
+  assert property (@(posedge clk) disable iff (checks_off) int'(bit_count_q) <= FRAME_BITS + 1)
   else $error("bit counter %0d above FRAME_BITS + 1", bit_count_q);
 
   a_count_restart :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       commit_seen |=> bit_count_q == 0 && !frame_bad_q)
   else $error("counter or bad mark did not restart after a commit seen while not busy");
 
   a_refusal_marks_bad :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (load_refused || commit_refused) |=> frame_bad_q)
   else $error("a refused load or commit did not mark the frame bad");
 
   a_error_on_rejection :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (commit_rejected || load_refused || commit_refused) |=> coef_error)
   else $error("coef_error did not rise on a rejected or refused request");
 
   a_error_only_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       !(commit_rejected || load_refused || commit_refused) && !coef_error |=> !coef_error)
   else $error("coef_error rose without a rejection or refusal");
 
   a_error_clear :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       status_clear && !(commit_rejected || load_refused || commit_refused) |=> !coef_error)
   else $error("status_clear did not clear coef_error");
 
   a_sdo_is_msb :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_sdo == shadow_chain_q[FRAME_BITS-1])
+  assert property (@(posedge clk) disable iff (checks_off) coef_sdo == shadow_chain_q[FRAME_BITS-1])
   else $error("coef_sdo is not the shadow chain MSB");
 
   // Twins of the loader_commit proof (formal/shaper/loader_commit_harness.sv): the commit check,
@@ -192,7 +206,7 @@ module opah_coef_loader_checker #(
   end
 
   a_accept_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) loader_input_swap_s0 == spec_accept)
+  assert property (@(posedge clk) disable iff (checks_off) loader_input_swap_s0 == spec_accept)
   else
     $error(
         "swap marker %0b, but %0d loads were taken since the last commit (refused since: %0b)",
@@ -202,15 +216,15 @@ module opah_coef_loader_checker #(
     );
 
   a_busy_after_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_busy == spec_busy)
+  assert property (@(posedge clk) disable iff (checks_off) coef_busy == spec_busy)
   else $error("coef_busy %0b, but accepted commits say %0b", coef_busy, spec_busy);
 
   a_error_raised :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_error_event |=> coef_error)
+  assert property (@(posedge clk) disable iff (checks_off) spec_error_event |=> coef_error)
   else $error("a rejected commit or a refused request did not raise coef_error");
 
   a_error_next :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> coef_error == ($past(
+  assert property (@(posedge clk) disable iff (checks_off) 1'b1 |=> coef_error == ($past(
       spec_error_event
   ) || ($past(
       coef_error
@@ -220,15 +234,15 @@ module opah_coef_loader_checker #(
   else $error("coef_error is not the last error event or the held flag less the clear");
 
   a_shadow_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) !spec_load_taken |=> $stable(chain_seen))
+  assert property (@(posedge clk) disable iff (checks_off) !spec_load_taken |=> $stable(chain_seen))
   else $error("the shadow sets moved without a taken load");
 
   a_shadow_frozen_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_busy |=> $stable(chain_seen))
+  assert property (@(posedge clk) disable iff (checks_off) spec_busy |=> $stable(chain_seen))
   else $error("the shadow sets moved while busy");
 
   a_shadow_shift :
-  assert property (@(posedge clk) disable iff (!rst_n) spec_load_taken |=> chain_seen == {$past(
+  assert property (@(posedge clk) disable iff (checks_off) spec_load_taken |=> chain_seen == {$past(
       chain_seen[FRAME_BITS-2:0]
   ), $past(
       coef_data
@@ -236,7 +250,7 @@ module opah_coef_loader_checker #(
   else $error("a taken load did not shift coef_data into the shadow sets' frame");
 
   a_sdo_far_end :
-  assert property (@(posedge clk) disable iff (!rst_n) coef_sdo == chain_seen[FRAME_BITS-1])
+  assert property (@(posedge clk) disable iff (checks_off) coef_sdo == chain_seen[FRAME_BITS-1])
   else $error("coef_sdo is not the far end of the shadow sets' frame");
 
   // Flops with an asynchronous reset that is already low at time zero take it at the first rising
@@ -255,9 +269,14 @@ module opah_coef_loader_checker #(
   assert property (@(negedge clk) disable iff (!clock_started) !rst_n |-> loader_at_reset_values)
   else $error("loader not at its reset values during reset");
 
+  // Also where rst_n rises, so a reset pulse that lies between two clock edges is checked too.
+  a_loader_reset_end :
+  assert property (@(posedge rst_n) disable iff (!clock_started) loader_at_reset_values)
+  else $error("loader not at its reset values at the end of a reset");
+
   for (genvar section = 0; section < SECTIONS; section++) begin : g_slice
     a_shadow_slice :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (checks_off)
         loader_section_shadow[section] == shadow_chain_q[FRAME_BITS-1-section*SLICE_W-:SLICE_W])
     else $error("loader_section_shadow[%0d] is not its frame slice", section);
   end

@@ -29,8 +29,20 @@ module opah_input_stage_checker #(
   logic sample_taken;
   assign sample_taken = adc_valid && !flush;
 
+  // rst_n fell since the last rising edge. The unit's flops reset at once, so a reset pulse that
+  // starts and ends between two edges ends the checks in flight at the next edge, where rst_n
+  // itself reads high again; a longer reset is low at that edge anyway.
+  int unsigned rst_n_falls = 0;
+  int unsigned rst_n_falls_at_edge = 0;
+  logic        reset_since_edge;
+  logic        checks_off;
+  always @(negedge rst_n) rst_n_falls <= rst_n_falls + 1;
+  always @(posedge clk) rst_n_falls_at_edge <= rst_n_falls;
+  assign reset_since_edge = rst_n_falls != rst_n_falls_at_edge;
+  assign checks_off = !rst_n || reset_since_edge;
+
   a_valid :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       1'b1 |=> input_section_slot_s1.valid == $past(
       sample_taken
   ))
@@ -38,13 +50,13 @@ module opah_input_stage_checker #(
 
   // The swap marker is registered every clock, flush or not: a swap is never split by a flush.
   a_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> input_section_slot_s1.swap == $past(
+  assert property (@(posedge clk) disable iff (checks_off) 1'b1 |=> input_section_slot_s1.swap == $past(
       loader_input_swap_s0
   ))
   else $error("s1 swap is not the loader's marker of the cycle before");
 
   a_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) sample_taken |=>
+  assert property (@(posedge clk) disable iff (checks_off) sample_taken |=>
       input_section_slot_s1.data == {$past(
       adc_data
   ), {GUARD_W{1'b0}}} && input_section_slot_s1.ovr == $past(
@@ -55,7 +67,7 @@ module opah_input_stage_checker #(
   // With adc_valid low there is no sample: the slot's payload holds. A flushed sample leaves an
   // empty slot whose payload is meaningless, so that case is not constrained here.
   a_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !adc_valid |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) !adc_valid |=> $stable(
       input_section_slot_s1.data
   ) && $stable(
       input_section_slot_s1.ovr

@@ -43,28 +43,42 @@ module opah_output_stage_checker #(
   assign rounded_value = (sample_value + (longint'(1) <<< (GUARD_W - 1))) >>> GUARD_W;
   assign sample_taken  = section_output_slot_s4.valid && !flush;
 
+  // rst_n fell since the last rising edge. The unit's flops reset at once, so a reset pulse that
+  // starts and ends between two edges ends the checks in flight at the next edge, where rst_n
+  // itself reads high again; a longer reset is low at that edge anyway.
+  int unsigned rst_n_falls = 0;
+  int unsigned rst_n_falls_at_edge = 0;
+  logic        reset_since_edge;
+  logic        checks_off;
+  always @(negedge rst_n) rst_n_falls <= rst_n_falls + 1;
+  always @(posedge clk) rst_n_falls_at_edge <= rst_n_falls;
+  assign reset_since_edge = rst_n_falls != rst_n_falls_at_edge;
+  assign checks_off = !rst_n || reset_since_edge;
+
   // The sections clamp to [-2^(DATA_W-1), 2^(DATA_W-1) - 1] in integer units, which is what lets
   // the rounding go without a clamp of its own.
   a_sample_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       section_output_slot_s4.valid |-> sample_value >= YMin && sample_value <= YMax)
   else $error("sample %0d outside the clamp range reached the output stage", sample_value);
 
   a_disc_sample :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       section_output_slot_s4.valid |-> longint'(output_disc_sample_s4) == rounded_value)
   else $error("rounded sample %0d, expected %0d", output_disc_sample_s4, rounded_value);
 
   a_disc_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) output_disc_valid_s4 == sample_taken)
+  assert property (@(posedge clk) disable iff (checks_off) output_disc_valid_s4 == sample_taken)
   else $error("output_disc_valid_s4 is not valid & ~flush");
 
   a_out_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> out_valid == $past(sample_taken))
+  assert property (@(posedge clk) disable iff (checks_off) 1'b1 |=> out_valid == $past(
+      sample_taken
+  ))
   else $error("out_valid is not valid & ~flush of the cycle before");
 
   a_out_sample :
-  assert property (@(posedge clk) disable iff (!rst_n) sample_taken |=> longint'(out_data) == $past(
+  assert property (@(posedge clk) disable iff (checks_off) sample_taken |=> longint'(out_data) == $past(
       rounded_value
   ) && out_ovr == $past(
       section_output_slot_s4.ovr
@@ -74,7 +88,7 @@ module opah_output_stage_checker #(
   else $error("output pins do not carry the rounded sample and its flags");
 
   a_out_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !sample_taken |=> $stable(
+  assert property (@(posedge clk) disable iff (checks_off) !sample_taken |=> $stable(
       out_data
   ) && $stable(
       out_ovr

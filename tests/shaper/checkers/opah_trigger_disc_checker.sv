@@ -18,32 +18,47 @@ module opah_trigger_disc_checker #(
     input logic                     negative_q
 );
 
+  // rst_n fell since the last rising edge. The unit's flops reset at once, so a reset pulse that
+  // starts and ends between two edges ends the checks in flight at the next edge, where rst_n
+  // itself reads high again; a longer reset is low at that edge anyway.
+  int unsigned rst_n_falls = 0;
+  int unsigned rst_n_falls_at_edge = 0;
+  logic        reset_since_edge;
+  logic        checks_off;
+  always @(negedge rst_n) rst_n_falls <= rst_n_falls + 1;
+  always @(posedge clk) rst_n_falls_at_edge <= rst_n_falls;
+  assign reset_since_edge = rst_n_falls != rst_n_falls_at_edge;
+  assign checks_off = !rst_n || reset_since_edge;
+
   a_pulse_one_clock :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_pulse |=> !trig_pulse)
+  assert property (@(posedge clk) disable iff (checks_off) trig_pulse |=> !trig_pulse)
   else $error("trig_pulse high two clocks running");
 
   a_pulse_needs_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) !output_disc_valid_s4 |=> !trig_pulse)
+  assert property (@(posedge clk) disable iff (checks_off) !output_disc_valid_s4 |=> !trig_pulse)
   else $error("trig_pulse without a valid sample the clock before");
 
   a_pulse_needs_armed :
-  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |=> !trig_pulse)
+  assert property (@(posedge clk) disable iff (checks_off) !armed_q |=> !trig_pulse)
   else $error("trig_pulse while disarmed");
 
   a_pulse_disarms :
-  assert property (@(posedge clk) disable iff (!rst_n) trig_pulse |-> !armed_q)
+  assert property (@(posedge clk) disable iff (checks_off) trig_pulse |-> !armed_q)
   else $error("still armed after a pulse");
 
   a_flush_disarms :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !armed_q && !trig_pulse)
+  assert property (@(posedge clk) disable iff (checks_off) flush |=> !armed_q && !trig_pulse)
   else $error("flush did not disarm the discriminator");
 
+  // The first edge after any reset, a pulse between two edges included, and the edge after it.
   a_silent_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> !trig_pulse ##1 !trig_pulse)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_n
+  ) || reset_since_edge |-> !trig_pulse ##1 !trig_pulse)
   else $error("trig_pulse in the cycles after reset release");
 
   a_settings_registered :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> threshold_q == $past(
+  assert property (@(posedge clk) disable iff (checks_off) 1'b1 |=> threshold_q == $past(
       trig_threshold
   ) && hysteresis_q == $past(
       trig_hysteresis
@@ -95,7 +110,7 @@ module opah_trigger_disc_checker #(
   end
 
   a_pulse_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> trig_pulse == $past(spec_fire))
+  assert property (@(posedge clk) disable iff (checks_off) 1'b1 |=> trig_pulse == $past(spec_fire))
   else
     $error(
         "trig_pulse %0b, but armed and level against threshold say %0b",
@@ -106,22 +121,24 @@ module opah_trigger_disc_checker #(
     );
 
   a_armed_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) armed_q == spec_armed_q)
+  assert property (@(posedge clk) disable iff (checks_off) armed_q == spec_armed_q)
   else $error("armed %0b, but the arming rules say %0b", armed_q, spec_armed_q);
 
   a_rearm_exact :
-  assert property (@(posedge clk) disable iff (!rst_n) !armed_q |=> armed_q == $past(
+  assert property (@(posedge clk) disable iff (checks_off) !armed_q |=> armed_q == $past(
       spec_sample_taken && spec_below_rearm
   ))
   else $error("re-armed without a taken sample below threshold - hysteresis, or failed to");
 
   a_armed_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (checks_off)
       (armed_q && !flush) ##1 !trig_pulse |-> armed_q)
   else $error("disarmed without a pulse or a flush");
 
   a_disarmed_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(rst_n) |-> !armed_q)
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      rst_n
+  ) || reset_since_edge |-> !armed_q)
   else $error("armed in the first clock after reset");
 
   // Flops with an asynchronous reset that is already low at time zero take it at the first rising
@@ -135,5 +152,10 @@ module opah_trigger_disc_checker #(
   a_silent_in_reset :
   assert property (@(negedge clk) disable iff (!clock_started) !rst_n |-> !trig_pulse && !armed_q)
   else $error("trig_pulse or armed during reset");
+
+  // Also where rst_n rises, so a reset pulse that lies between two clock edges is checked too.
+  a_silent_at_reset_end :
+  assert property (@(posedge rst_n) disable iff (!clock_started) !trig_pulse && !armed_q)
+  else $error("trig_pulse or armed at the end of a reset");
 
 endmodule

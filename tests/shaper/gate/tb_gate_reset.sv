@@ -9,7 +9,7 @@ module tb_gate_reset;
   localparam int DATA_W = 16;
   localparam int SECTIONS = 3;
   localparam string VectorParams =
-      "Params(data_w=16, coef_w=27, coef_frac=24, sections=3, guard_w=12)";
+      "Params(data_w=16, coef_w=27, coef_frac=24, sections=3, guard_w=17)";
   localparam int FIELDS = 21;
   localparam int PRINT_LIMIT = 10;
   // Unknown-input cycles before reset, and reset cycles with unknown inputs before the vectors.

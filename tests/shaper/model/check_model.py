@@ -575,9 +575,15 @@ def check_accuracy(params, rng, filters, length):
         if radius is None:
             sets = random_cascade(params, rng, max_radius=0.999)
         else:
-            sos = ref.random_stable_sos(rng, params.sections, max_radius=0.95)
-            sos[0] = ref.section_sos(radius, angle, 1.0, 0.0)
-            sets = ref.quantize_sos(params, ref.scale_peak(sos, 0.9))
+            # The later sections are drawn again until the scaled numerators fit Q2.24.
+            sets = None
+            while sets is None:
+                sos = ref.random_stable_sos(rng, params.sections, max_radius=0.95)
+                sos[0] = ref.section_sos(radius, angle, 1.0, 0.0)
+                try:
+                    sets = ref.quantize_sos(params, ref.scale_peak(sos, 0.9))
+                except ValueError:
+                    continue
         bound = ref.error_bound(params, sets)
         samples = [int(v) for v in rng.integers(params.data_min, params.data_max + 1, length)]
         samples[length // 2:length // 2 + 200] = [params.data_max] * 200
@@ -599,12 +605,15 @@ def check_accuracy(params, rng, filters, length):
 
 
 def check_error_table():
+    # The last row is a double real pole p = exp(-40 ns / 5 us), an RC^2 section at tau = 5 us.
     table = [(0.99, math.pi / 16, 327), (0.995, math.pi / 16, 652), (0.999, math.pi / 16, 3254),
-             (0.999, math.pi / 4, 854)]
+             (0.999, math.pi / 4, 854), (math.exp(-40.0e-9 / 5.0e-6), 0.0, 15750)]
     for radius, angle, figure in table:
         norm = ref.recursive_l1(radius, angle)
-        print(f"  ||1/A||_1 at radius {radius}, angle {angle:.4f}: {norm:.1f} "
-              f"(specification {figure}), {norm * 2**-13:.3f} LSB at GUARD_W 12")
+        guard_w = om.DEFAULT.guard_w
+        print(f"  ||1/A||_1 at radius {radius:.5f}, angle {angle:.4f}: {norm:.1f} "
+              f"(specification {figure}), {norm * 2.0**-(guard_w + 1):.4f} LSB "
+              f"at GUARD_W {guard_w}")
         check(abs(norm - figure) <= 1.0, f"error table {radius} {angle}: {norm} vs {figure}")
 
 

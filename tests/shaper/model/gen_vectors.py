@@ -19,7 +19,7 @@ import opah_model as om  # noqa: E402
 import reference as ref  # noqa: E402
 
 CASES = ("tone", "impulse_near_circle", "step_saturation", "swap_toggle", "random", "bad_frames",
-         "throughput")
+         "throughput", "coef_extremes", "rc6_tau5us", "butterworth_50k_dc", "tone_butterworth_20k")
 ACCURACY_TARGET_LSB = 2.0
 
 
@@ -122,6 +122,29 @@ class Recipe:
 
     def drain(self):
         self.wait(self.params.latency + 2, adc_valid=0)
+
+    def accuracy_stream(self, coefsets, samples):
+        """Reset, load and commit one set, let the swap leave the cascade, flush once, then one
+        sample every clock from zero filter state, and drain."""
+        self.reset(4)
+        self.wait(3)
+        self.load_frame(coefsets)
+        self.wait_not_busy()
+        self.cycle(flush=1)
+        self.play(samples)
+        self.drain()
+
+    def check_unclamped_stream(self, samples):
+        """adc_valid high for exactly `samples` clocks in a row, and no section clamped on the way:
+        out_sat low on every output, sat_sticky zero in every cycle."""
+        valid_in = [line["adc_valid"] for line, _ in self.rows]
+        first = valid_in.index(1)
+        if sum(valid_in) != samples or not all(valid_in[first:first + samples]):
+            raise CaseError(f"adc_valid not high for {samples} clocks in a row")
+        if any(out["out_valid"] and out["out_sat"] for _, out in self.rows):
+            raise CaseError("an output sample was clamped")
+        if any(out["sat_sticky"] for _, out in self.rows):
+            raise CaseError("a section clamped (sat_sticky set)")
 
 
 def hex_field(value, width):

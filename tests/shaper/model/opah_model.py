@@ -25,7 +25,7 @@ def clog2(value):
 class Params:
     """Block parameters and the specification's derived constants."""
 
-    def __init__(self, data_w=16, coef_w=27, coef_frac=24, sections=3, guard_w=12):
+    def __init__(self, data_w=16, coef_w=27, coef_frac=24, sections=3, guard_w=17):
         if not (data_w >= 4 and guard_w >= 1 and coef_frac >= 2 and coef_w >= coef_frac + 2
                 and sections >= 1):
             raise ValueError("parameter set outside the specification's legal range")

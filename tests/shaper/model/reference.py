@@ -14,7 +14,7 @@ def quantize_coef(params, value):
     """A real coefficient as a COEF_W-bit word, rounded to nearest; out of range is an error."""
     word = math.floor(value * params.coef_one + 0.5)
     if not params.coef_min <= word <= params.coef_max:
-        raise ValueError(f"coefficient {value} outside the Q{params.coef_w - params.coef_frac}."
+        raise ValueError(f"coefficient {value} outside the Q{params.coef_w - params.coef_frac - 1}."
                          f"{params.coef_frac} range")
     return word
 

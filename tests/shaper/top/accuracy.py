@@ -1,8 +1,9 @@
 """Accuracy of opah_shaper against SciPy's float64 sosfilt: for each case with a <case>.ref from the
 reference model, the largest |out_data - sosfilt| of the block's own outputs (<case>.out, written by
-the top-level bench) on the samples where the target applies (not clamped). Fails above the
-requirement (2 LSB) or above the specification's bound (internal bound of the .ref + 0.5 LSB output
-rounding), and when no case gives a figure.
+the top-level bench) on the samples where the target applies (not clamped), printed beside the
+specification's worst-case bound (internal bound of the .ref + 0.5 LSB output rounding). Fails above
+the requirement (2 LSB), also where that bound is above 2 LSB; above the bound itself; when a .ref
+gives no bound; and when no case gives a figure.
 
 usage: accuracy.py --vectors DIR --outputs DIR CASE...
 """
@@ -53,7 +54,7 @@ def read_out(path):
 
 
 def check_case(name, vectors, outputs):
-    """Returns (largest error, samples compared, samples excluded, bound or None)."""
+    """Returns (largest error, samples compared, samples excluded, internal bound)."""
     bound, rows = read_ref(vectors / f"{name}.ref")
     out_path = outputs / f"{name}.out"
     if not out_path.is_file():
@@ -64,6 +65,8 @@ def check_case(name, vectors, outputs):
     errors = [abs(value - reference) for value, (reference, applies) in zip(values, rows) if applies]
     if not errors:
         raise AccuracyError("no sample where the target applies")
+    if bound is None:
+        raise AccuracyError("the .ref gives no error_bound: the specification's bound is unknown")
     return max(errors), len(errors), len(rows) - len(errors), bound
 
 
@@ -88,17 +91,17 @@ def main():
             continue
         measured += 1
         worst = error if worst is None else max(worst, error)
-        if bound is None:
-            bound_text = "the .ref gives no bound"
-            spec_limit = None
-        else:
-            spec_limit = bound + OUTPUT_ROUNDING_LSB
-            bound_text = (f"spec bound {spec_limit:.4f} LSB ({bound:.4f} internal + "
-                          f"{OUTPUT_ROUNDING_LSB} output rounding)")
+        spec_limit = bound + OUTPUT_ROUNDING_LSB
+        bound_text = (f"spec bound {spec_limit:.4f} LSB ({bound:.4f} internal + "
+                      f"{OUTPUT_ROUNDING_LSB} output rounding)")
+        if spec_limit > REQUIREMENT_LSB:
+            # A worst case, not a measurement: the requirement still judges the measured error.
+            bound_text += (f", above {REQUIREMENT_LSB} LSB: the bound does not guarantee the "
+                           f"requirement for this filter, the measured error is judged against it")
         verdict = "ok"
         if error > REQUIREMENT_LSB:
             verdict = f"FAIL above the requirement {REQUIREMENT_LSB} LSB"
-        elif spec_limit is not None and error > spec_limit + FLOAT_SLACK_LSB:
+        elif error > spec_limit + FLOAT_SLACK_LSB:
             verdict = "FAIL above the specification's bound"
         failed |= verdict != "ok"
         print(f"accuracy {name}: largest |error| {error:.4f} LSB over {compared} samples "

@@ -22,6 +22,10 @@ TOP_VECTORS := $(BUILD)/vectors
 TOP_VECTORS_REDUCED := $(BUILD)/vectors_reduced
 TOP_CASES := tone impulse_near_circle step_saturation swap_toggle random bad_frames throughput \
   coef_extremes
+# The accuracy cases: filters with poles near DC, each an ADC stream held valid every clock.
+TOP_CASES += rc6_tau5us butterworth_50k_dc tone_butterworth_20k
+# Reset pulses inside a cycle: the model's one-cycle resets, played as pulses (+reset_pulses).
+TOP_CASES += reset_pulse
 TOP_REDUCED_CASES := random swap_toggle step_saturation bad_frames
 TOP_SEED := 7
 # The throughput case holds adc_valid high for at least this many cycles.
@@ -44,6 +48,7 @@ $(TOP_BIN_REDUCED): $(TOP_RTL_SRC) $(RTL_VLT) $(TOP_CHECKERS) $(TOP_TB_SRC)
 define top_run_case
 vec=$(2)/$(3).vec; log=$(4)/$(3).log; extra=""; \
 if [ "$(3)" = throughput ]; then extra="+throughput_min=$(TOP_THROUGHPUT_MIN)"; fi; \
+if [ "$(3)" = reset_pulse ]; then extra="+reset_pulses"; fi; \
 if [ ! -f $$vec ]; then echo "FAIL $(5)/$(3): $$vec missing"; fail=1; \
 elif timeout $(TOP_RUN_TIMEOUT) $(1) $(BENCH_RUNFLAGS) +verilator+seed+$(TOP_SEED) +vec=$$vec \
     $(call bench_cov_file,$(5)_$(3)) \

@@ -1,7 +1,8 @@
 // tb_opah_shaper: top-level bench of opah_shaper. Plays one case's per-cycle pin vectors from the
 // reference model, compares every expected output every cycle, measures latency and throughput on
 // the pins against the specification and the requirement, and writes out_data for the accuracy
-// check.
+// check. With +reset_pulses, a one-cycle reset of the vectors is played as a reset pulse inside the
+// next cycle instead, between its clock edges.
 module tb_opah_shaper #(
     parameter int DATA_W    = opah_pkg::DATA_W_DEFAULT,
     parameter int COEF_W    = opah_pkg::COEF_W_DEFAULT,
@@ -20,6 +21,11 @@ module tb_opah_shaper #(
   localparam realtime DriveSkew = 1ns;
   localparam realtime SampleSkew = 1ns;
   localparam int WATCHDOG_MARGIN = 64;
+  // A reset pulse falls this long after the falling clock edge and lasts one of these widths in
+  // turn, so it rises 13 to 3 ns before the next rising edge and the pins are sampled after it.
+  localparam realtime PulseDelay = 2ns;
+  localparam int PULSE_WIDTHS = 5;
+  localparam int PULSE_WIDTH_NS[PULSE_WIDTHS] = '{5, 15, 10, 7, 12};
   localparam int PRINT_LIMIT_DEFAULT = 10;
 
   logic clk;
@@ -104,6 +110,12 @@ module tb_opah_shaper #(
     string throughput_text;
     string summary;
     bit trigger_latency_ok;
+    bit reset_pulses;
+    bit pulse_pending;
+    int unsigned pulse_row;
+    int unsigned pulse_count;
+    realtime pulse_width;
+    string pulse_text;
     vector_file vectors;
     pin_driver #(
         .DATA_W  (DATA_W),
@@ -122,6 +134,7 @@ module tb_opah_shaper #(
     if (!$value$plusargs("case=%s", case_name)) case_name = vec_path;
     if (!$value$plusargs("max_print=%d", print_limit)) print_limit = PRINT_LIMIT_DEFAULT;
     if (!$value$plusargs("throughput_min=%d", throughput_min)) throughput_min = 0;
+    reset_pulses = $test$plusargs("reset_pulses");
 
     vectors = new();
     vectors.load(vec_path, DATA_W, SECTIONS);
@@ -132,15 +145,49 @@ module tb_opah_shaper #(
     watchdog_limit = vectors.cycles.size() + WATCHDOG_MARGIN;
 
     driver.power_on();
+    pulse_pending = 1'b0;
+    pulse_row = 0;
+    pulse_count = 0;
+    pulse_text = "";
     foreach (vectors.cycles[cycle]) begin
+      // To the model a reset pulse is a reset of one cycle of its own; on the pins it takes no
+      // clock edge: it lies inside the next cycle, where the block's flops take it at once and
+      // rst_n is high at both edges. Its expected outputs, the reset values, are compared in the
+      // middle of the pulse.
+      if (reset_pulses && vectors.single_reset(cycle)) begin
+        pulse_pending = 1'b1;
+        pulse_row = cycle;
+        continue;
+      end
       @(posedge clk);
       driver.drive(vectors.cycles[cycle], DriveSkew, ClkHalf);
-      #(ClkHalf - SampleSkew);
+      if (pulse_pending) begin
+        pulse_width = 1ns * PULSE_WIDTH_NS[pulse_count%PULSE_WIDTHS];
+        #(PulseDelay);
+        driver.pulse_start();
+        #(pulse_width / 2);
+        observed = monitor.sample();
+        board.compare(pulse_row, vectors.line_numbers[pulse_row], vectors.cycles[pulse_row],
+                      observed);
+        meter.observe(pulse_row, observed);
+        #(pulse_width - pulse_width / 2);
+        driver.pulse_end();
+        #(ClkHalf - SampleSkew - PulseDelay - pulse_width);
+        pulse_pending = 1'b0;
+        pulse_count++;
+      end else begin
+        #(ClkHalf - SampleSkew);
+      end
       observed = monitor.sample();
       board.compare(cycle, vectors.line_numbers[cycle], vectors.cycles[cycle], observed);
       meter.observe(cycle, observed);
     end
     meter.finish();
+    if (reset_pulses) begin
+      if (pulse_count == 0)
+        $fatal(1, "top/%s: +reset_pulses given, but no one-cycle reset", case_name);
+      pulse_text = $sformatf(", %0d reset pulses inside a cycle", pulse_count);
+    end
 
     failed = 1'b0;
     if (board.mismatches != 0) begin
@@ -207,7 +254,10 @@ module tb_opah_shaper #(
       )
     };
     summary = {
-      summary, $sformatf(" (spec %0d, limit %0d)", LATENCY, REQUIRED_LATENCY_MAX), throughput_text
+      summary,
+      $sformatf(" (spec %0d, limit %0d)", LATENCY, REQUIRED_LATENCY_MAX),
+      throughput_text,
+      pulse_text
     };
     $display("PASS top/%s: %s", case_name, summary);
     $finish;

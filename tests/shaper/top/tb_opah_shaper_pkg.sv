@@ -131,6 +131,12 @@ package tb_opah_shaper_pkg;
       $fclose(file);
       if (cycles.size() == 0) $fatal(1, "%s: no cycles", path);
     endfunction
+
+    // A reset of one cycle: rst_n low in this cycle only, high in the cycles before and after.
+    function automatic bit single_reset(int index);
+      if (index <= 0 || index + 1 >= cycles.size()) return 1'b0;
+      return !cycles[index].rst_n[0] && cycles[index-1].rst_n[0] && cycles[index+1].rst_n[0];
+    endfunction
   endclass
 
   // Drives the 12 inputs of a cycle just after the rising edge that starts it. rst_n is
@@ -192,6 +198,16 @@ package tb_opah_shaper_pkg;
       if (!vec.rst_n[0]) vif.rst_n = 1'b0;
       reset_level = vec.rst_n[0];
     endtask
+
+    // A reset pulse inside a cycle whose rst_n is high, away from both clock edges: rst_n low at
+    // its start, back at the cycle's level at its end. The bench times both.
+    function automatic void pulse_start();
+      vif.rst_n = 1'b0;
+    endfunction
+
+    function automatic void pulse_end();
+      vif.rst_n = reset_level;
+    endfunction
   endclass
 
   // Samples every pin, inputs included, just before the rising edge that ends the cycle.

@@ -1,10 +1,10 @@
 // tb_arith_csa_case: opah_csa_tree of ROWS rows plus a `+`, against the plain sum of its rows.
 // Seeded random rows, every row all ones, and one row all ones with the others zero.
 module tb_arith_csa_case #(
-    parameter int              ROWS           = 3,
-    parameter int              WIDTH          = 57,
-    parameter int              RANDOM_VECTORS = 20000,
-    parameter longint unsigned SEED           = 64'h1
+    parameter int ROWS = 3,
+    parameter int WIDTH = opah_pkg::acc_width(opah_pkg::COEF_W_DEFAULT, opah_pkg::SAMPLE_W_DEFAULT),
+    parameter int RANDOM_VECTORS = 20000,
+    parameter longint unsigned SEED = 64'h1
 ) (
     output logic   case_done,
     output longint case_vectors

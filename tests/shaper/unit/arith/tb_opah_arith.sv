@@ -60,17 +60,23 @@ module tb_opah_arith;
       case_vectors[11]
   );
 
-  // Seeded random at the default widths (sample 28 or section-0 16 by coefficient 27 into ACC_W 57),
-  // exact-width rows, and the reduced parameter set (sample 12 or 8 by coefficient 12 into 26).
-  tb_arith_booth_case #(28, 27, 57, 100000, 64'h0123_4567_89ab_cdef) u_booth_28x27 (
+  // Seeded random at the default widths (the internal sample or the section-0 ADC sample by the
+  // coefficient into ACC_W), exact-width rows, and the reduced parameter set (sample 12 or 8 by
+  // coefficient 12 into 26).
+  localparam int SAMPLE_W = opah_pkg::SAMPLE_W_DEFAULT;
+  localparam int COEF_W = opah_pkg::COEF_W_DEFAULT;
+  localparam int ACC_W = opah_pkg::acc_width(COEF_W, SAMPLE_W);
+  tb_arith_booth_case #(SAMPLE_W, COEF_W, ACC_W, 100000, 64'h0123_4567_89ab_cdef) u_booth_sample (
       case_done[12],
       case_vectors[12]
   );
-  tb_arith_booth_case #(16, 27, 57, 100000, 64'h2545_f491_4f6c_dd1d) u_booth_16x27 (
+  tb_arith_booth_case #(opah_pkg::DATA_W_DEFAULT, COEF_W, ACC_W, 100000, 64'h2545_f491_4f6c_dd1d)
+      u_booth_adc (
       case_done[13],
       case_vectors[13]
   );
-  tb_arith_booth_case #(28, 27, 55, 20000, 64'h9e37_79b9_7f4a_7c15) u_booth_28x27_exact (
+  tb_arith_booth_case #(SAMPLE_W, COEF_W, SAMPLE_W + COEF_W, 20000, 64'h9e37_79b9_7f4a_7c15)
+      u_booth_sample_exact (
       case_done[14],
       case_vectors[14]
   );
@@ -94,24 +100,24 @@ module tb_opah_arith;
   );
 
   // The tree alone: pass-through row counts, one compressor, and the closing-path row count.
-  tb_arith_csa_case #(1, 57, 5000, 64'h1111_2222_3333_4444) u_csa_1 (
+  tb_arith_csa_case #(1, ACC_W, 5000, 64'h1111_2222_3333_4444) u_csa_1 (
       case_done[19],
       case_vectors[19]
   );
-  tb_arith_csa_case #(2, 57, 5000, 64'h5555_6666_7777_8888) u_csa_2 (
+  tb_arith_csa_case #(2, ACC_W, 5000, 64'h5555_6666_7777_8888) u_csa_2 (
       case_done[20],
       case_vectors[20]
   );
-  tb_arith_csa_case #(3, 57, 20000, 64'h9999_aaaa_bbbb_cccc) u_csa_3 (
+  tb_arith_csa_case #(3, ACC_W, 20000, 64'h9999_aaaa_bbbb_cccc) u_csa_3 (
       case_done[21],
       case_vectors[21]
   );
-  tb_arith_csa_case #(7, 57, 20000, 64'hdddd_eeee_ffff_0001) u_csa_7 (
+  tb_arith_csa_case #(7, ACC_W, 20000, 64'hdddd_eeee_ffff_0001) u_csa_7 (
       case_done[22],
       case_vectors[22]
   );
 
-  tb_arith_csa_case #(33, 57, 20000, 64'h0f0f_1e1e_2d2d_3c3c) u_csa_33 (
+  tb_arith_csa_case #(33, ACC_W, 20000, 64'h0f0f_1e1e_2d2d_3c3c) u_csa_33 (
       case_done[23],
       case_vectors[23]
   );

@@ -10,8 +10,8 @@ BIQUAD_RTL_DIR ?= rtl
 BIQUAD_SIM_SEED := 7
 
 # form: DATA_W COEF_W COEF_FRAC GUARD_W INPUT_FRAC_W vector-seed
-BIQUAD_FORM_default_s0 := 16 27 24 12 0 101
-BIQUAD_FORM_default_sn := 16 27 24 12 12 102
+BIQUAD_FORM_default_s0 := 16 27 24 17 0 101
+BIQUAD_FORM_default_sn := 16 27 24 17 17 102
 BIQUAD_FORM_reduced_s0 := 8 12 10 4 0 103
 BIQUAD_FORM_reduced_sn := 8 12 10 4 4 104
 BIQUAD_FORMS := default_s0 default_sn reduced_s0 reduced_sn

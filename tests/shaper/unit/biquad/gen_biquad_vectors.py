@@ -317,7 +317,7 @@ def main():
     parser.add_argument("--data-w", type=int, default=16)
     parser.add_argument("--coef-w", type=int, default=27)
     parser.add_argument("--coef-frac", type=int, default=24)
-    parser.add_argument("--guard-w", type=int, default=12)
+    parser.add_argument("--guard-w", type=int, default=model.DEFAULT.guard_w)
     parser.add_argument("--input-frac-w", type=int, required=True)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)

@@ -2,10 +2,10 @@
 // (expected values from the model's Section) into opah_biquad and compares every bit of the
 // outgoing slot and of sat_set every cycle; reset is driven between edges.
 module tb_opah_biquad #(
-    parameter int DATA_W       = 16,
-    parameter int COEF_W       = 27,
-    parameter int COEF_FRAC    = 24,
-    parameter int GUARD_W      = 12,
+    parameter int DATA_W       = opah_pkg::DATA_W_DEFAULT,
+    parameter int COEF_W       = opah_pkg::COEF_W_DEFAULT,
+    parameter int COEF_FRAC    = opah_pkg::COEF_FRAC_DEFAULT,
+    parameter int GUARD_W      = opah_pkg::GUARD_W_DEFAULT,
     parameter int INPUT_FRAC_W = 0
 );
 

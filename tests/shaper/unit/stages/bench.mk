@@ -1,11 +1,12 @@
 # Stages unit bench: input stage, output stage, sticky flags and reset synchronizer with the control
-# checkers bound, at DATA_W 16 / GUARD_W 12 and at DATA_W 8 / GUARD_W 4, each on a fixed seed.
+# checkers bound, at the package's default DATA_W and GUARD_W and at DATA_W 8 / GUARD_W 4, each on a
+# fixed seed.
 STAGES_BUILD := $(BUILD)/stages
 STAGES_TB := tests/common/tb_xorshift_pkg.sv tests/common/tb_verdict_pkg.sv tests/shaper/unit/stages/tb_opah_stages.sv
 STAGES_CHECKERS := $(addprefix tests/shaper/checkers/,opah_coef_loader_checker.sv \
   opah_trigger_disc_checker.sv opah_input_stage_checker.sv opah_output_stage_checker.sv \
   opah_reset_sync_checker.sv opah_control_binds.sv)
-STAGES_CONFIGS := default:DATA_W=16,GUARD_W=12,STICKY_W=3,SEED=31 \
+STAGES_CONFIGS := default:STICKY_W=3,SEED=31 \
   reduced:DATA_W=8,GUARD_W=4,STICKY_W=2,SEED=32
 
 .PHONY: test-stages

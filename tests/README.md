@@ -33,7 +33,7 @@ design.
 
 `shaper/model/opah_model.py`:
 
-- `Params(data_w=16, coef_w=27, coef_frac=24, sections=3, guard_w=12)` with the derived constants
+- `Params(data_w=16, coef_w=27, coef_frac=24, sections=3, guard_w=17)` with the derived constants
   `sample_w`, `latency`, `frame_bits`, `acc_w`, `y_min`, `y_max`.
 - A coefficient set is a tuple of five ints `(b0, b1, b2, a1, a2)`, two's complement values in
   COEF_W bits, a1 and a2 in SciPy's sos convention.
@@ -67,6 +67,12 @@ out_valid out_data out_ovr out_sat trig_pulse coef_busy coef_error coef_sdo sat_
 
 The first 12 are driven just after the rising edge that starts the cycle; the last 9 are the
 expected outputs in that cycle, sampled just before the next rising edge.
+
+With `+reset_pulses` (the `reset_pulse` case) the top bench plays each one-cycle reset of the
+vectors (a row with `rst_n` 0 between rows with 1) as a pulse that takes no clock edge: `rst_n`
+falls 2 ns after the falling edge of the next cycle and rises 5 to 15 ns later, so it is high at
+every rising edge. Under the specification's release timing both give the same pins; the reset
+row's outputs are compared in the middle of the pulse.
 
 Cases with one stable coefficient set and no reset, flush or swap after the first sample also
 write `<case>.ref`: one line per output sample, in output order, with the float64 `sosfilt` value

@@ -24,50 +24,53 @@ Booth instances' ports and the section's adder outputs (`pre_term_s0`, `close_ac
 
 ## Proofs in `make formal`
 
-Run times are wall-clock seconds of the last run, all proofs in parallel on 8 cores shared with other
-builds (the whole run took 3 min 48 s; alone, most proofs take 5 to 60 s).
+Run times are wall-clock seconds of the last run, at the default GUARD_W 17 (2026-12-19): `make formal`
+with this list, two proofs at a time (`FORMAL_JOBS=2`), on 8 cores shared with other builds and a
+layout run (load average about 5); the whole list took 53 s. An earlier run at GUARD_W 12, all proofs
+in parallel on a busier machine, took 3 min 48 s, the saturation.clamp tasks about 180 s each.
 
 | proof | unit, parameters | property | depth, engine | time | result |
 |---|---|---|---|---|---|
-| latency.sections3 | opah_shaper, reduced, SECTIONS 3 | out_valid is adc_valid LATENCY clocks earlier, except samples taken in reset or its release (rst_n high in c-2, c-1 and c for a capture in cycle c) and samples in flight at a flush edge; out_ovr is the ovr of that same sample (none lost, added or moved); out_data, out_ovr, out_sat hold when out_valid is low | 10, smtbmc yices | 158 | PASS |
-| latency.sections1 | as above, SECTIONS 1 | as above | 10, smtbmc yices | 10 | PASS |
-| swap_biquad.section0 | opah_biquad, reduced, INPUT_FRAC_W 0 | active set changes only at a marker edge and then equals the shadow slice; reset set is passthrough; closing multiplies take the active b0, a1 (also in a marker cycle); the pre-term multiplies take the shadow b1, b2, a2 in a marker cycle and the active ones otherwise, on (x, x1, y1) for a valid slot and (x1, x2, y2) for an empty marker slot; epoch: the b1, b2, a2 that formed state_pre_term_q are always the active set's (or P is 0 after reset or flush); state shifts on a valid sample, holds on an empty slot (P reloads only with a marker), clears on flush; outgoing valid, swap and data (y1) | 3, smtbmc yices | 10 | PASS |
-| swap_biquad.later | as above, INPUT_FRAC_W 1 (internal-format input) | as above | 3, smtbmc yices | 10 | PASS |
-| swap_shaper.sections3 | opah_shaper, reduced, SECTIONS 3 | a commit accepted in cycle c: section k holds, while sample t is in its incoming slot (cycle t+1+k), the set in effect on the pins in cycle t (new sets from the shadow as it stands in cycle c+1, so a bit loaded with the commit counts); the marker is in section k's slot k+1 cycles after the commit; coef_busy is high exactly in c+1 .. c+SECTIONS; an accepted commit needs coef_commit and not busy; the shadow sets do not change while busy | 10, smtbmc yices | 169 | PASS |
-| swap_shaper.sections1 | as above, SECTIONS 1 | as above | 10, smtbmc yices | 8 | PASS |
-| saturation.clamp_section0 | opah_biquad, default widths (16, 27, 24, 12), INPUT_FRAC_W 0 | the sample registered in y1 and the outgoing slot is round half up of the section's accumulator, then clamped: inside [Y_MIN, Y_MAX] the rounded value, above it exactly Y_MAX, below it exactly Y_MIN (the range end on the side of the sum's sign, never a wrapped value); the slot's sat is the incoming sat or the clamp and ovr travels with the sample; the status pulse is a valid, unflushed, clamped sample | 2, smtbmc bitwuzla | 184 | PASS |
-| saturation.clamp_later | as above, INPUT_FRAC_W 12 | as above | 2, smtbmc bitwuzla | 182 | PASS |
-| saturation.range_section0 | opah_biquad, reduced, INPUT_FRAC_W 0 | as clamp, and the pre-term register stays within three products' range, +-3 x 2^(COEF_W+SAMPLE_W-2), so the closing sum cannot wrap ACC_W | 2, smtbmc bitwuzla | 149 | PASS |
-| saturation.range_later | as above, INPUT_FRAC_W 1 | as above | 2, smtbmc bitwuzla | 148 | PASS |
-| trigger_disc | opah_trigger_disc, DATA_W 16 | trig_pulse never high two clocks running, never while rst_n is low or in the clock after, only for a valid unflushed sample at the same edge | 4, smtbmc yices | 145 | PASS |
-| trigger_shaper | opah_shaper, reduced, SECTIONS 3 | trig_pulse never two clocks running and only with out_valid; every output pin is 0 until rst_n has been high four cycles (reset, the synchronizer's two edges, the first capture) | 10, smtbmc yices | 160 | PASS |
-| loader_commit.sections1 | opah_coef_loader, SECTIONS 1, COEF_W 6, COEF_FRAC 3: FRAME_BITS 30, the counter (5 bits) stops at 31; only the ports are read | the harness counts from the pins the loads taken (coef_load while not busy) since the previous commit seen while not busy (or reset), stopping at FRAME_BITS + 1, and whether a load or commit was refused (while busy) since then. The accepted commit (loader_input_swap_s0) is exactly: coef_commit, not busy, FRAME_BITS loads taken counting one in the commit's clock, nothing refused; coef_busy is exactly "a commit accepted in one of the last SECTIONS clocks" (0 in reset); coef_error is 0 in reset, is raised by every other commit seen and every refused load or commit in the clock before, and is otherwise the previous coef_error less a status_clear (so an event wins over a clear, and nothing else raises it); the shadow sets, laid out as the specification's frame, are the reset set in reset and the clock after, hold unless a load was taken (so also while busy), and on a taken load shift coef_data in at the bottom; coef_sdo is the frame's top bit | abc pdr | 2 | PASS |
-| loader_commit.sections3 | as above, SECTIONS 3: FRAME_BITS 90, the counter (7 bits) stops at 91 | as above | abc pdr | 22 | PASS |
-| loader_commit.default1 | as above, SECTIONS 1, default COEF_W 27, COEF_FRAC 24: FRAME_BITS 135, the counter (8 bits) stops at 136 | as above, and two lemmas read by name: the unit's bit_count_q is the harness's load count, its frame_bad_q the harness's refusal flag | 4, smtbmc yices | 2 | PASS |
-| loader_commit.default3 | as default1, SECTIONS 3: FRAME_BITS 405, the counter (9 bits) stops at 406 | as default1 | 6, smtbmc yices | 3 | PASS |
-| loader_commit.cover_sections1, .cover_sections3 | as sections1, sections3 | reached: an accepted commit, one whose frame's last load comes in its clock, a commit after more than FRAME_BITS loads (the count stopped), a refused load, a status_clear in the clock of an error event | cover 36 and 96, smtbmc yices | 2, 15 | PASS, PASS |
+| latency.sections3 | opah_shaper, reduced, SECTIONS 3 | out_valid is adc_valid LATENCY clocks earlier, except samples taken in reset or its release (rst_n high in c-2, c-1 and c for a capture in cycle c) and samples in flight at a flush edge; out_ovr is the ovr of that same sample (none lost, added or moved); out_data, out_ovr, out_sat hold when out_valid is low | 10, smtbmc yices | 3 | PASS |
+| latency.sections1 | as above, SECTIONS 1 | as above | 10, smtbmc yices | 2 | PASS |
+| swap_biquad.section0 | opah_biquad, reduced, INPUT_FRAC_W 0 | active set changes only at a marker edge and then equals the shadow slice; reset set is passthrough; closing multiplies take the active b0, a1 (also in a marker cycle); the pre-term multiplies take the shadow b1, b2, a2 in a marker cycle and the active ones otherwise, on (x, x1, y1) for a valid slot and (x1, x2, y2) for an empty marker slot; epoch: the b1, b2, a2 that formed state_pre_term_q are always the active set's (or P is 0 after reset or flush); state shifts on a valid sample, holds on an empty slot (P reloads only with a marker), clears on flush; outgoing valid, swap and data (y1) | 3, smtbmc yices | 1 | PASS |
+| swap_biquad.later | as above, INPUT_FRAC_W 1 (internal-format input) | as above | 3, smtbmc yices | 1 | PASS |
+| swap_shaper.sections3 | opah_shaper, reduced, SECTIONS 3 | a commit accepted in cycle c: section k holds, while sample t is in its incoming slot (cycle t+1+k), the set in effect on the pins in cycle t (new sets from the shadow as it stands in cycle c+1, so a bit loaded with the commit counts); the marker is in section k's slot k+1 cycles after the commit; coef_busy is high exactly in c+1 .. c+SECTIONS; an accepted commit needs coef_commit and not busy; the shadow sets do not change while busy | 10, smtbmc yices | 2 | PASS |
+| swap_shaper.sections1 | as above, SECTIONS 1 | as above | 10, smtbmc yices | 1 | PASS |
+| saturation.clamp_section0 | opah_biquad, default widths (16, 27, 24, 17), INPUT_FRAC_W 0 | the sample registered in y1 and the outgoing slot is round half up of the section's accumulator, then clamped: inside [Y_MIN, Y_MAX] the rounded value, above it exactly Y_MAX, below it exactly Y_MIN (the range end on the side of the sum's sign, never a wrapped value); the slot's sat is the incoming sat or the clamp and ovr travels with the sample; the status pulse is a valid, unflushed, clamped sample | 2, smtbmc bitwuzla | 5 | PASS |
+| saturation.clamp_later | as above, INPUT_FRAC_W 17 | as above | 2, smtbmc bitwuzla | 5 | PASS |
+| saturation.range_section0 | opah_biquad, reduced, INPUT_FRAC_W 0 | as clamp, and the pre-term register stays within three products' range, +-3 x 2^(COEF_W+SAMPLE_W-2), so the closing sum cannot wrap ACC_W | 2, smtbmc bitwuzla | 1 | PASS |
+| saturation.range_later | as above, INPUT_FRAC_W 1 | as above | 2, smtbmc bitwuzla | 1 | PASS |
+| trigger_disc | opah_trigger_disc, DATA_W 16 | trig_pulse never high two clocks running, never while rst_n is low or in the clock after, only for a valid unflushed sample at the same edge | 4, smtbmc yices | 1 | PASS |
+| trigger_shaper | opah_shaper, reduced, SECTIONS 3 | trig_pulse never two clocks running and only with out_valid; every output pin is 0 until rst_n has been high four cycles (reset, the synchronizer's two edges, the first capture) | 10, smtbmc yices | 2 | PASS |
+| loader_commit.sections1 | opah_coef_loader, SECTIONS 1, COEF_W 6, COEF_FRAC 3: FRAME_BITS 30, the counter (5 bits) stops at 31; only the ports are read | the harness counts from the pins the loads taken (coef_load while not busy) since the previous commit seen while not busy (or reset), stopping at FRAME_BITS + 1, and whether a load or commit was refused (while busy) since then. The accepted commit (loader_input_swap_s0) is exactly: coef_commit, not busy, FRAME_BITS loads taken counting one in the commit's clock, nothing refused; coef_busy is exactly "a commit accepted in one of the last SECTIONS clocks" (0 in reset); coef_error is 0 in reset, is raised by every other commit seen and every refused load or commit in the clock before, and is otherwise the previous coef_error less a status_clear (so an event wins over a clear, and nothing else raises it); the shadow sets, laid out as the specification's frame, are the reset set in reset and the clock after, hold unless a load was taken (so also while busy), and on a taken load shift coef_data in at the bottom; coef_sdo is the frame's top bit | abc pdr | 1 | PASS |
+| loader_commit.sections3 | as above, SECTIONS 3: FRAME_BITS 90, the counter (7 bits) stops at 91 | as above | abc pdr | 14 | PASS |
+| loader_commit.default1 | as above, SECTIONS 1, default COEF_W 27, COEF_FRAC 24: FRAME_BITS 135, the counter (8 bits) stops at 136 | as above, and two lemmas read by name: the unit's bit_count_q is the harness's load count, its frame_bad_q the harness's refusal flag | 4, smtbmc yices | 0 | PASS |
+| loader_commit.default3 | as default1, SECTIONS 3: FRAME_BITS 405, the counter (9 bits) stops at 406 | as default1 | 6, smtbmc yices | 2 | PASS |
+| loader_commit.cover_sections1, .cover_sections3 | as sections1, sections3 | reached: an accepted commit, one whose frame's last load comes in its clock, a commit after more than FRAME_BITS loads (the count stopped), a refused load, a status_clear in the clock of an error event | cover 36 and 96, smtbmc yices | 1, 7 | PASS, PASS |
 | disc_arming.default | opah_trigger_disc, DATA_W 16; reads the unit's armed_q by name | the harness registers the settings every clock (reset value 0), forms the level (the sample, or with negative polarity its negation saturated to 2^(DATA_W-1) - 1) and threshold - hysteresis DATA_W + 4 bits wide, and keeps its own armed flag. trig_pulse is exactly "armed, and a valid unflushed sample's level >= threshold" of the clock before (0 in reset); armed_q equals the harness's flag; disarmed in reset and the clock after, after a pulse and after a flush; from disarmed it arms exactly on a valid unflushed sample below threshold - hysteresis; once armed it stays armed until a pulse or a flush | 8, smtbmc yices | 2 | PASS |
-| disc_arming.small | as above, DATA_W 4 | as above | 8, smtbmc yices | 2 | PASS |
-| disc_arming.ports | as above, DATA_W 16, nothing read by name | trig_pulse alone against the harness's own armed flag | abc pdr | 2 | PASS |
-| disc_arming.cover | as above, DATA_W 4 | reached: a pulse, a re-arm, a re-arm level below the sample range, a negative-polarity pulse on the most negative sample | cover 12, smtbmc yices | 2 | PASS |
-| arith.contract_4x4, _4x6, _5x6 | opah_booth_pp + opah_csa_tree + `+`, MCAND x MPLIER 4x4 (PROD_W 10, for mac_4x4), 4x6 (12) and 5x6 (13): the widths of the reduced biquad's multiplies | rows plus the sign constant, summed by `+` and by the tree and one adder, equal +-mcand*mplier (free negate) mod 2^PROD_W; the product is within +-2^(MCAND_W+MPLIER_W-2) | 1, smtbmc bitwuzla | 8, 10, 14 | PASS, PASS, PASS |
-| arith.contract_6x6, _7x7 | as above, PROD_W = MCAND_W + MPLIER_W + 2 | as above | 1, smtbmc bitwuzla | 20, 33 | PASS, PASS |
-| arith.mac_4x4 | two Booth multiplies 4x4, PROD_W 10 | with the Booth contract assumed for both multiplies (proven at 4x4 by arith.contract_4x4), their rows, a free addend and the merged constant in one tree and one `+` equal the multiply-add; the tree alone keeps the sum of free rows at 1, 2 and 5 rows | 1, smtbmc bitwuzla | 61 | PASS |
+| disc_arming.small | as above, DATA_W 4 | as above | 8, smtbmc yices | 1 | PASS |
+| disc_arming.ports | as above, DATA_W 16, nothing read by name | trig_pulse alone against the harness's own armed flag | abc pdr | 1 | PASS |
+| disc_arming.cover | as above, DATA_W 4 | reached: a pulse, a re-arm, a re-arm level below the sample range, a negative-polarity pulse on the most negative sample | cover 12, smtbmc yices | 0 | PASS |
+| arith.contract_4x4, _4x6, _5x6 | opah_booth_pp + opah_csa_tree + `+`, MCAND x MPLIER 4x4 (PROD_W 10, for mac_4x4), 4x6 (12) and 5x6 (13): the widths of the reduced biquad's multiplies | rows plus the sign constant, summed by `+` and by the tree and one adder, equal +-mcand*mplier (free negate) mod 2^PROD_W; the product is within +-2^(MCAND_W+MPLIER_W-2) | 1, smtbmc bitwuzla | 1, 1, 1 | PASS, PASS, PASS |
+| arith.contract_6x6, _7x7 | as above, PROD_W = MCAND_W + MPLIER_W + 2 | as above | 1, smtbmc bitwuzla | 2, 5 | PASS, PASS |
+| arith.mac_4x4 | two Booth multiplies 4x4, PROD_W 10 | with the Booth contract assumed for both multiplies (proven at 4x4 by arith.contract_4x4), their rows, a free addend and the merged constant in one tree and one `+` equal the multiply-add; the tree alone keeps the sum of free rows at 1, 2 and 5 rows | 1, smtbmc bitwuzla | 19 | PASS |
 
-The loader_commit and disc_arming times are from `make formal-run-shaper/<proof>`, two proofs at a time
-(`-j2`), on 8 cores shared with a layout run (load average about 20); the ten took 28 s together.
 
 ## Slow proofs (`make formal-slow`)
 
 | proof | unit, parameters | property | depth, engine | time | result |
 |---|---|---|---|---|---|
-| saturation.range_default_section0 | opah_biquad, default widths, INPUT_FRAC_W 0 | as saturation.range | 2, smtbmc bitwuzla | 243 | PASS |
-| saturation.range_default_later | as above, INPUT_FRAC_W 12 | as above | 2, smtbmc bitwuzla | 264 | PASS |
+| saturation.range_default_section0 | opah_biquad, default widths, INPUT_FRAC_W 0 | as saturation.range | 2, smtbmc bitwuzla | 22 | PASS |
+| saturation.range_default_later | as above, INPUT_FRAC_W 17 | as above | 2, smtbmc bitwuzla | 39 | PASS |
 | saturation.exact_section0 | opah_biquad, DATA_W 4, COEF_W 4, COEF_FRAC 2, GUARD_W 1, INPUT_FRAC_W 0 | as saturation.range, with the sum computed in the harness as b0 x + P - a1 y1 with exact `*` products of the active set and the registered P | 2, smtbmc bitwuzla | 272 | PASS |
 | saturation.exact_later | as above, INPUT_FRAC_W 1 | as above | 2, smtbmc bitwuzla | 358 | PASS |
 | arith.contract_8x8 | as arith.contract_6x6, 8x8 | as above | 1, smtbmc bitwuzla | 252 | PASS |
 
-Slow proofs run alone after `make formal`, 8 cores shared with other builds (the run took 6 min).
+The two saturation.range_default tasks were run again at GUARD_W 17 after `make formal`, two at a time
+(`make formal-slow` with these two, 39 s together); the other three rows are from the earlier run at
+GUARD_W 12 (alone after `make formal`, 8 cores shared with other builds, 6 min): their parameters are
+fixed in the sby files, and they were not run again.
 
 Not in either list: the multiply-add at 4x6 (`mac_4x6`, 14 rows of 12 bits in one tree) timed out at
 400 s and was removed; 10x9 and the default widths were not attempted for the multiply-add.
@@ -78,7 +81,7 @@ Not in either list: the multiply-add at 4x6 (`mac_4x6`, 14 rows of 12 bits in on
   Booth multiply through its tree against `*` took about 1 s at 6x6, 13 s at 7x7 and 140 s at 8x8
   (bitwuzla, alone on the machine); a carry-save tree of 8 free rows against a plain sum did not
   finish in 100 s at 11 bits, and the two-product multiply-add finished only at 4x4 (8 rows). So the
-  arithmetic is proven at the widths in the tables, not at 10x9 or the default 28x27; the arith unit
+  arithmetic is proven at the widths in the tables, not at 10x9 or the default 33x27; the arith unit
   bench checks the default widths by simulation.
 - The biquad proofs split the section: the routing of coefficients and operands and the state rules
   (swap_biquad, reduced widths), the round-and-clamp of the section's own accumulator
@@ -98,6 +101,17 @@ Not in either list: the multiply-add at 4x6 (`mac_4x6`, 14 rows of 12 bits in on
   frame. `make formal` counts UNKNOWN as a failure; the COEF_W 6 tasks give the counterexample.
 - disc_arming.default and .small read opah_trigger_disc's armed_q by name, armed as 1;
   disc_arming.ports checks trig_pulse alone.
+- Reset is one value per step: with `async2sync`, rst_n low in a step clears the flops in that step
+  and holds them at the edge that ends it. A reset pulse that starts and ends between two clock
+  edges, which the specification allows (it sets no least reset width), has no trace here: rst_n
+  cannot be low inside a step and high at its edge. The harnesses' own views of reset (`rst_n_d1_q`,
+  `rst_n_d2_q`, `rst_n_hist_q`, `edge_ran`, `capture_ok`, `released`) read rst_n once a step, as the
+  bound checkers once read it at the clock edges; within this model they are right, and no harness
+  assertion was changed for the pulse. Fed such a pulse they would expect the captures it drops. The
+  block's state after a pulse inside cycle k is the state a reset in step k-1 leaves in this model
+  at step k (everything edge k captured is cleared), so what follows a pulse is covered from there on;
+  the pulse itself, with the checkers that now follow rst_n at once, is run by the top-level bench
+  (`test-top`, case reset_pulse). A multiclock model (`clk2fflogic`) could express it; not attempted.
 
 ## Concurrent SVA twins (run by the Verilator benches)
 

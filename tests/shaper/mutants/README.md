@@ -13,7 +13,7 @@ block and described in `tests/mutants/README.md`.
 | target | in CI | runs |
 |---|---|---|
 | `make mutants` (or `make mutants-block-shaper`) | yes | each row against the bench in its `test` column, four at once, two Verilator jobs each |
-| `make mutants-top` (or `make mutants-top-block-shaper`) | no | each of the 30 rows against `test-top` (all seven cases at the default set and four at the reduced set, every checker bound), two at once, three Verilator jobs each, checked against the `top` column |
+| `make mutants-top` (or `make mutants-top-block-shaper`) | no | each of the 30 rows against `test-top` (every case of its lists at the default and the reduced set, every checker bound), two at once, three Verilator jobs each, checked against the `top` column |
 
 ## How the lines were drawn
 
@@ -27,10 +27,16 @@ fail until the table is redrawn.
 
 ## Results as last run
 
-All runs on 2026-12-19, 8 cores shared with a layout run and other builds (load average 11 to
-30), with the Verilator builds going through ccache (one cache per `BUILD`; most of a mutant's
-generated C++ is the same as its neighbours'). `make mutants BUILD=build/s3/cold`, right after
-`make mutants-top` in the same fresh `BUILD`: 2 min 55 s for the five baselines and the 30
+Last run at the default GUARD_W 17 (ACC_W 62), 2026-12-19: `make mutants-block-shaper JOBS=2`,
+8 cores shared with other builds and a layout run (load average about 10), 2 min 31 s for the five
+baselines and the 30 mutants (5 s to 48 s per mutant), with the results in the table below; m25's
+two eqy proofs (WIDTH 62 and 26) both proved. `make mutants-top` was not run again at GUARD_W 17:
+its figures further down are from GUARD_W 12.
+
+The runs at GUARD_W 12, all on 2026-12-19, 8 cores shared with a layout run and other builds (load
+average 11 to 30), with the Verilator builds going through ccache (one cache per `BUILD`; most of a
+mutant's generated C++ is the same as its neighbours'). `make mutants BUILD=build/s3/cold`, right
+after `make mutants-top` in the same fresh `BUILD`: 2 min 55 s for the five baselines and the 30
 mutants (7 s to 36 s per mutant). Two earlier runs without ccache, at load 20 to 26, took 15 min
 58 s and 17 min 34 s, with the same results:
 
@@ -66,7 +72,7 @@ decide.
 m25 (`opah_csa_3to2.sv` line 17) plants a carry in the WIDTH 1 branch of the 3:2 cell. The block
 builds the cell only inside `opah_csa_tree`, at WIDTH = ACC_W, which is at least 11 at any legal
 parameter set, so that branch is never elaborated in the block. eqy proves the faulted and the
-unmutated cell equal at WIDTH 57 (the default ACC_W) and 26 (the reduced ACC_W); the same proof at
+unmutated cell equal at WIDTH 62 (the default ACC_W) and 26 (the reduced ACC_W); the same proof at
 WIDTH 1, where the fault is live, reports the cell not equivalent (run once, outside
 `make mutants`), so the proof is not vacuous. No bench builds the cell at WIDTH 1, which the
 specification does not describe on its own. m21 (`opah_csa_tree.sv` line 82) is in the branch for
