@@ -31,6 +31,44 @@ package tb_vector_pkg;
     return value;
   endfunction
 
+  // A reset pulse inside one cycle, which no rising edge of clk sees: rst_n falls
+  // ResetPulseDelay after the falling clock edge and rises ResetPulseWidth later, 8 ns before the
+  // next rising edge.
+  localparam realtime ResetPulseDelay = 2ns;
+  localparam realtime ResetPulseWidth = 10ns;
+
+  // The cycles a summary figure lists: "none", or decimal cycle numbers in rising order joined by
+  // commas. Anything else is fatal.
+  function automatic void cycle_list(string path, string key, string text,
+                                     ref bit listed[int unsigned]);
+    int          start;
+    int unsigned cycle;
+    int unsigned previous;
+    bit          first;
+    listed.delete();
+    if (text == "none") return;
+    start = 0;
+    first = 1'b1;
+    for (int index = 0; index <= text.len(); index++) begin
+      if (index == text.len() || text[index] == ",") begin
+        if (index == start) $fatal(1, "%s: figure %s = '%s' has an empty entry", path, key, text);
+        for (int position = start; position < index; position++) begin
+          if (text[position] < "0" || text[position] > "9") begin
+            $fatal(1, "%s: figure %s = '%s' is not a list of cycles", path, key, text);
+          end
+        end
+        cycle = unsigned'(text.substr(start, index - 1).atoi());
+        if (!first && cycle <= previous) begin
+          $fatal(1, "%s: figure %s = '%s' is not in rising order", path, key, text);
+        end
+        listed[cycle] = 1'b1;
+        previous = cycle;
+        first = 1'b0;
+        start = index + 1;
+      end
+    end
+  endfunction
+
   // The value of one hexadecimal digit; false when the character is not one.
   function automatic bit hex_digit(byte character, output int unsigned value);
     int code;

@@ -55,7 +55,8 @@ module opah_baseline_checker #(
   always @(posedge clk) if (!rst_n) reset_edges_seen <= {reset_edges_seen[0], 1'b1};
   assign checks_on = reset_edges_seen[1];
 
-  // Pin history, sampled at every edge: bit j is the value of the cycle j + 1 clocks ago.
+  // Pin history, sampled at every edge: bit j is the value of the cycle j + 1 clocks ago (rst_n:
+  // high at that cycle's end with no fall since).
   logic [2:0] rst_n_history;
   logic [1:0] registered_history;
   logic [1:0] flush_history;
@@ -91,28 +92,44 @@ module opah_baseline_checker #(
   logic                     pend_trig [PENDING];
   logic signed [DATA_W-1:0] pend_data [PENDING];
 
+  // rst_n of the cycles before and the histories it gates (registered cycles, their flushes,
+  // captures and clamps, the G in force, the samples due out), cleared at once by rst_n as the
+  // block's flops are: a reset pulse between two edges, which no edge samples, restarts them all
+  // the same.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_n_history      <= '0;
+      registered_history <= '0;
+      flush_history      <= '0;
+      capture_history    <= '0;
+      clamp_history      <= '0;
+      guard_q            <= 0;
+      for (int slot = 0; slot < PENDING; slot++) pend_valid[slot] <= 1'b0;
+    end else begin
+      rst_n_history      <= {rst_n_history[1:0], 1'b1};
+      registered_history <= {registered_history[0], registered};
+      flush_history      <= {flush_history[0], registered && flush};
+      capture_history    <= {capture_history[0], capture_now};
+      clamp_history      <= {clamp_history[0], clamp_now};
+      if (capture_now) guard_q <= guard_pins;
+      for (int slot = 0; slot < PENDING; slot++) begin
+        if (flush_history[0] || slot == PENDING - 1) pend_valid[slot] <= 1'b0;
+        else pend_valid[slot] <= pend_valid[slot+1];
+      end
+      if (taken_now) pend_valid[guard_now+2] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
-    rst_n_history        <= {rst_n_history[1:0], rst_n};
-    registered_history   <= {registered_history[0], registered};
-    flush_history        <= {flush_history[0], registered && flush};
-    capture_history      <= {capture_history[0], capture_now};
-    clamp_history        <= {clamp_history[0], clamp_now};
     status_clear_history <= {status_clear_history[0], status_clear};
     avg_history          <= '{avg_pins, avg_history[0]};
-    if (!rst_n) guard_q <= 0;
-    else if (capture_now) guard_q <= guard_pins;
-    for (int slot = 0; slot < PENDING; slot++) begin
-      if (!rst_n || flush_history[0] || slot == PENDING - 1) pend_valid[slot] <= 1'b0;
-      else pend_valid[slot] <= pend_valid[slot+1];
-      if (slot < PENDING - 1) begin
-        pend_trig[slot] <= pend_trig[slot+1];
-        pend_data[slot] <= pend_data[slot+1];
-      end
+    for (int slot = 0; slot < PENDING - 1; slot++) begin
+      pend_trig[slot] <= pend_trig[slot+1];
+      pend_data[slot] <= pend_data[slot+1];
     end
-    if (rst_n && taken_now) begin
-      pend_valid[guard_now+2] <= 1'b1;
-      pend_trig[guard_now+2]  <= in_trig;
-      pend_data[guard_now+2]  <= in_data;
+    if (taken_now) begin
+      pend_trig[guard_now+2] <= in_trig;
+      pend_data[guard_now+2] <= in_data;
     end
   end
 
@@ -168,7 +185,8 @@ module opah_baseline_checker #(
 
   // The reference window: the samples of the out_admitted outputs since the last reset or
   // capture, the last 2^N of them and their plain sum, as the window stood in the clock before
-  // (a capture on the pins of cycle t restarts it at edge t + 2; the outputs show it from t + 3).
+  // (a capture on the pins of cycle t restarts it at edge t + 2; the outputs show it from t + 3);
+  // emptied at once by rst_n, as the block's window is.
   longint window_samples[$];
   longint window_sum;
   longint plain_sum;
@@ -183,7 +201,7 @@ module opah_baseline_checker #(
     return total;
   endfunction
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_samples.delete();
       window_sum   <= 0;

@@ -7,7 +7,7 @@ BASELINE_MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 
 # Every case is written at both parameter sets; the top bench plays both builds.
 BASELINE_VECTOR_CASES := const_noise drift_ramp drift_sine pulses_trig pulses_selfgate withdraw \
-  n_zero n_max full_scale valid_gaps flush_mid reset_mid settings status_race random
+  n_zero n_max full_scale valid_gaps flush_mid reset_mid reset_pulse settings status_race random
 # The drift cases, which write a .ref file and the largest deviation from the true baseline.
 BASELINE_DRIFT_CASES := drift_ramp drift_sine
 BASELINE_VECTORS_DIR := $(BUILD)/baseline/vectors

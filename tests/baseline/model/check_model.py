@@ -49,16 +49,18 @@ def full_pins(params, line):
 # G + 1 clocks of it (dropped) or a reset or the end of the pins comes first (cut).
 
 
-def registered_cycles(rst):
+def registered_cycles(pins):
     """Cycles whose pins the block registers: rst_n high in the cycle and the two before, with a
-    reset seen earlier."""
+    reset seen earlier. A reset pulse inside a cycle leaves rst_n high at the edge that ends it,
+    the synchronizer's first: the cycle after the next is registered."""
     registered = []
     seen = False
-    for cycle, level in enumerate(rst):
-        if not level:
+    for cycle, line in enumerate(pins):
+        if not line["rst_n"]:
             seen = True
-        registered.append(seen and cycle >= 2 and bool(level and rst[cycle - 1]
-                                                       and rst[cycle - 2]))
+        registered.append(seen and cycle >= 2 and bool(
+            line["rst_n"] and pins[cycle - 1]["rst_n"]
+            and (pins[cycle - 2]["rst_n"] or pins[cycle - 2].get(om.RESET_PULSE, 0))))
     return registered
 
 
@@ -103,8 +105,7 @@ def golden(params, lines):
     a = p.avg_log2_max
     pins = [full_pins(p, line) for line in lines]
     length = len(pins)
-    rst = [line["rst_n"] for line in pins]
-    registered = registered_cycles(rst)
+    registered = registered_cycles(pins)
     zero = {name: 0 for name in om.OUTPUT_PINS}
     outputs = [dict(zero) for _ in range(length)]
     record = {"segments": [], "samples": [], "withdraws": [], "unregistered": [],
@@ -766,6 +767,25 @@ def check_reset_table(params):
     outputs, _, _ = compare(params, pins.lines, "reset mid-stream")
     low = [c for c, line in enumerate(pins.lines) if not line["rst_n"]][-1]
     check(all(value == 0 for value in outputs[low].values()), "reset clears every output")
+    # A reset pulse inside cycle r-1, between two edges, with the window full and a hold
+    # running: every output 0 from that cycle to r+1, the pins of r+1 captured and the first.
+    for guard in (0, 2):
+        pins = Pins(params, avg_log2=1, gate_hold=5, pre_guard=guard)
+        pins.start()
+        pins.samples([3, 4, 5, 6, 7, 8], trig=(4,))
+        low = pins.now
+        pins.cycle(rst_n=0, rst_n_pulse=1, in_valid=1, in_data=9)
+        pins.cycle(in_valid=1, in_data=9)
+        r1 = pins.now
+        pins.samples([7, 8, 9])
+        pins.idle(8)
+        outputs, _, record = compare(params, pins.lines, f"reset pulse G {guard}")
+        g = min(guard, params.pre_guard_max)
+        first = [c for c in range(low, len(outputs)) if outputs[c]["out_valid"]][0]
+        check(not any(any(outputs[c].values()) for c in range(low, r1 + 1))
+              and first == r1 + 3 + g and outputs[first]["out_data"] == 7
+              and outputs[first]["restored_ok"] == 0 and len(record["segments"]) == 2,
+              f"reset table: a reset pulse, first output after it in {first}")
 
 
 def check_status_table(params):

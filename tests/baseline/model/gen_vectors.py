@@ -20,8 +20,8 @@ import check_model  # noqa: E402
 import opah_baseline_model as om  # noqa: E402
 
 CASES = ("const_noise", "drift_ramp", "drift_sine", "pulses_trig", "pulses_selfgate", "withdraw",
-         "n_zero", "n_max", "full_scale", "valid_gaps", "flush_mid", "reset_mid", "settings",
-         "status_race", "random")
+         "n_zero", "n_max", "full_scale", "valid_gaps", "flush_mid", "reset_mid", "reset_pulse",
+         "settings", "status_race", "random")
 
 
 class CaseError(Exception):
@@ -70,6 +70,11 @@ class Recipe:
     def reset(self, cycles=3, **pins):
         for _ in range(cycles):
             self.cycle(rst_n=0, **pins)
+
+    def reset_pulse(self, **pins):
+        """One cycle whose rst_n is low only between its two edges: the bench makes it a short
+        pulse after the falling clock edge, which no rising edge sees."""
+        self.cycle(rst_n=0, **{om.RESET_PULSE: 1}, **pins)
 
     def start(self, **values):
         """Settings, a reset and the two release clocks: the next clock is r+1, the first whose
@@ -178,6 +183,18 @@ def span(values):
     return f"{min(values)}..{max(values)}" if values else "none"
 
 
+def pulse_cycles(lines):
+    """The cycles of the case's reset pulses, joined by commas, or none; each between two cycles
+    with rst_n high, as the bench's driver needs them."""
+    pulses = [cycle for cycle, line in enumerate(lines) if line.get(om.RESET_PULSE, 0)]
+    for cycle in pulses:
+        if cycle == 0 or cycle + 1 >= len(lines) or not lines[cycle - 1]["rst_n"] \
+                or not lines[cycle + 1]["rst_n"]:
+            raise CaseError(f"the reset pulse of cycle {cycle} is not between two cycles with "
+                            "rst_n high")
+    return ",".join(str(cycle) for cycle in pulses) if pulses else "none"
+
+
 def summarize(params, rec, record):
     """Figures of one case, from the model's clocks and the sample-level record; the .ref rows
     of a drift case."""
@@ -236,6 +253,7 @@ def summarize(params, rec, record):
         "in_reset": len(record["unregistered"]),
         "n_values": ",".join(str(n) for n in sorted({segment["values"]["N"]
                                                      for segment in record["segments"]})),
+        "rst_pulses": pulse_cycles(lines),
     }
     ref_rows = None
     if rec.drift:

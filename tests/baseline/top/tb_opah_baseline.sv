@@ -117,6 +117,7 @@ module tb_opah_baseline #(
     scoreboard board;
     target_meter meter;
     pin_vector_t observed;
+    bit pulse_cycles[int unsigned];
 
     vec_path = required_plusarg("vec", "<case>.vec");
     ref_path = required_plusarg("ref", "<case>.ref");
@@ -158,12 +159,32 @@ module tb_opah_baseline #(
       meter.set_references(ref_lines.values);
     end
     u_clock.expect_cycles(vectors.cycles.size());
+    // The cycles whose rst_n low is a pulse inside the cycle, each between two with rst_n high.
+    cycle_list(sum_path, "rst_pulses", model.text("rst_pulses"), pulse_cycles);
+    foreach (pulse_cycles[cycle]) begin
+      if (cycle == 0 || cycle + 1 >= vectors.cycles.size() || vectors.cycles[cycle].rst_n != 0
+          || vectors.cycles[cycle-1].rst_n != 1 || vectors.cycles[cycle+1].rst_n != 1) begin
+        $fatal(1, "%s: the reset pulse of cycle %0d is not a low rst_n between two high ones",
+               vec_path, cycle);
+      end
+    end
 
     driver.power_on();
     foreach (vectors.cycles[cycle]) begin
       @(posedge clk);
-      driver.drive(vectors.cycles[cycle], DriveSkew, ClkHalf);
-      #(ClkHalf - SampleSkew);
+      if (pulse_cycles.exists(cycle)) begin
+        // rst_n low between the edges of this cycle; every output 0 one skew after it fell.
+        driver.drive_pulse(vectors.cycles[cycle], DriveSkew, ClkHalf, ResetPulseDelay);
+        #(SampleSkew);
+        board.compare_in_pulse(cycle, vectors.line_numbers[cycle], monitor.sample());
+        #(ResetPulseWidth - SampleSkew);
+        driver.end_pulse();
+        #(ClkHalf - SampleSkew - ResetPulseDelay - ResetPulseWidth);
+        meter.reset_pulse();
+      end else begin
+        driver.drive(vectors.cycles[cycle], DriveSkew, ClkHalf);
+        #(ClkHalf - SampleSkew);
+      end
       observed = monitor.sample();
       board.compare(cycle, vectors.line_numbers[cycle], vectors.cycles[cycle], observed);
       meter.observe(cycle, observed);
@@ -262,8 +283,11 @@ module tb_opah_baseline #(
     end
 
     summary = $sformatf(
-        "%0d cycles compared; %0d of %0d samples out (%0d dropped by a flush, %0d cut), %s",
+        "%0d cycles compared%s; %0d of %0d samples out (%0d dropped by a flush, %0d cut), %s",
         board.checked_cycles,
+        pulse_cycles.size() == 0 ? "" : $sformatf(
+            " (%0d reset pulses between two edges, every output 0 within each)", pulse_cycles.size()
+        ),
         meter.outputs,
         meter.taken,
         meter.dropped,

@@ -230,6 +230,23 @@ package tb_opah_baseline_pkg;
       #(half_period - skew);
       if (!vec.rst_n[0]) vif.rst_n = 1'b0;
     endtask
+
+    // A cycle whose rst_n low is a pulse inside it: the inputs as drive() gives them, rst_n kept
+    // high until delay after the falling clock edge and then driven low; returns there.
+    task automatic drive_pulse(pin_vector_t vec, realtime skew, realtime half_period,
+                               realtime delay);
+      pin_vector_t high;
+      high = vec;
+      high.rst_n = 1;
+      drive(high, skew, half_period);
+      #(delay);
+      vif.rst_n = 1'b0;
+    endtask
+
+    // The end of the pulse: rst_n high again, before the next rising edge.
+    task automatic end_pulse();
+      vif.rst_n = 1'b1;
+    endtask
   endclass
 
   // Samples every pin, inputs included, just before the rising edge that ends the cycle. An output
@@ -320,6 +337,35 @@ package tb_opah_baseline_pkg;
     function automatic void compare(int unsigned cycle, int line_number, pin_vector_t expected,
                                     pin_vector_t observed);
       cycle_failed = 1'b0;
+      compare_outputs(cycle, line_number, expected, observed);
+      checked_cycles++;
+      if (cycle_failed) begin
+        mismatch_cycles++;
+        if (!checkers_only) begin
+          $fatal(1, "MISMATCH cycle %0d (vector line %0d): the outputs differ from the model's",
+                 cycle, line_number);
+        end
+      end
+    endfunction
+
+    // Every output 0 while a reset pulse holds rst_n low, the reset's values at once.
+    function automatic void compare_in_pulse(int unsigned cycle, int line_number,
+                                             pin_vector_t observed);
+      pin_vector_t zero;
+      zero = '{default: 0};
+      cycle_failed = 1'b0;
+      compare_outputs(cycle, line_number, zero, observed);
+      if (cycle_failed) begin
+        mismatch_cycles++;
+        if (!checkers_only) begin
+          $fatal(1, "MISMATCH cycle %0d (vector line %0d): an output not 0 while rst_n is low",
+                 cycle, line_number);
+        end
+      end
+    endfunction
+
+    local function automatic void compare_outputs(int unsigned cycle, int line_number,
+                                                  pin_vector_t expected, pin_vector_t observed);
       compare_field(cycle, line_number, "out_data", expected.out_data, observed.out_data);
       compare_field(cycle, line_number, "out_valid", expected.out_valid, observed.out_valid);
       compare_field(cycle, line_number, "out_sat", expected.out_sat, observed.out_sat);
@@ -334,14 +380,6 @@ package tb_opah_baseline_pkg;
       compare_field(cycle, line_number, "sat_sticky", expected.sat_sticky, observed.sat_sticky);
       compare_field(cycle, line_number, "config_error", expected.config_error,
                     observed.config_error);
-      checked_cycles++;
-      if (cycle_failed) begin
-        mismatch_cycles++;
-        if (!checkers_only) begin
-          $fatal(1, "MISMATCH cycle %0d (vector line %0d): the outputs differ from the model's",
-                 cycle, line_number);
-        end
-      end
     endfunction
   endclass
 
@@ -409,6 +447,9 @@ package tb_opah_baseline_pkg;
     int unsigned       reference_used;
 
     local bit          rst_log                  [$];
+    // Per cycle: a reset pulse inside it (rst_n low between its edges, high at both).
+    local bit          pulse_log                [$];
+    local bit          pulse_next;
     local bit          registered_log           [$];
     local bit          clear_log                [$];
     local capture_t    capture_list             [$];
@@ -471,6 +512,7 @@ package tb_opah_baseline_pkg;
       window_admitted = 0;
       expect_sat_sticky = 1'b0;
       expect_config_error = 1'b0;
+      pulse_next = 1'b0;
     endfunction
 
     function automatic void set_references(longint values[$]);
@@ -684,21 +726,32 @@ package tb_opah_baseline_pkg;
       end
     endfunction
 
+    // A reset pulse inside the coming cycle, which the pins sampled at its end do not show.
+    function automatic void reset_pulse();
+      pulse_next = 1'b1;
+    endfunction
+
     // Every pin of one cycle as sampled just before the edge that ends it (rst_n is its level at
     // that edge).
     function automatic void observe(int unsigned cycle, pin_vector_t pins);
       bit registered;
       bit first_registered;
       bit clear_at_edge;
+      bit reset_now;
       rst_log.push_back(pins.rst_n[0]);
+      pulse_log.push_back(pulse_next);
+      pulse_next = 1'b0;
+      // rst_n low at the edge that ends the cycle or in a pulse inside it: everything resets.
+      reset_now = !pins.rst_n[0] || pulse_log[cycle];
       // The specification's release: the inputs of a cycle are registered when rst_n was high at
-      // the two edges before it and at the edge that ends it.
-      registered = cycle >= 2 && rst_log[cycle] && rst_log[cycle-1] && rst_log[cycle-2];
+      // the two edges before it and at the edge that ends it, with no pulse since the first.
+      registered = cycle >= 2 && rst_log[cycle] && !pulse_log[cycle] && rst_log[cycle-1]
+          && !pulse_log[cycle-1] && rst_log[cycle-2];
       first_registered = registered && !registered_log[cycle-1];
       registered_log.push_back(registered);
       clear_log.push_back(registered && pins.status_clear[0]);
 
-      if (!pins.rst_n[0]) begin
+      if (reset_now) begin
         // Everything is cleared at once: samples in flight, the window, captures not yet landed.
         cut += in_flight.size();
         in_flight.delete();
@@ -723,7 +776,7 @@ package tb_opah_baseline_pkg;
       end
 
       // Outputs: every one 0 in reset (flop outputs reset at once).
-      if (!pins.rst_n[0] && (pins.out_data != 0 || pins.out_valid != 0 || pins.out_sat != 0
+      if (reset_now && (pins.out_data != 0 || pins.out_valid != 0 || pins.out_sat != 0
           || pins.out_trig != 0 || pins.out_admitted != 0 || pins.restored_ok != 0
           || pins.baseline_valid != 0 || pins.baseline_value != 0 || pins.sat_sticky != 0
           || pins.config_error != 0)) begin
@@ -739,7 +792,7 @@ package tb_opah_baseline_pkg;
         if (pins.out_trig[0] || pins.out_admitted[0] || pins.restored_ok[0]) begin
           error(cycle, "out_trig, out_admitted or restored_ok high without out_valid");
         end
-        if (cycle >= 1 && pins.rst_n[0]
+        if (cycle >= 1 && !reset_now
             && (pins.out_data != previous.out_data || pins.out_sat != previous.out_sat)) begin
           error(cycle, "out_data or out_sat changed without out_valid");
         end
@@ -751,11 +804,11 @@ package tb_opah_baseline_pkg;
         error(cycle, $sformatf("the sample of cycle %0d never came out", lost.cycle));
       end
 
-      log_gate_window(cycle, !pins.rst_n[0]);
+      log_gate_window(cycle, reset_now);
 
       // The sticky flags: set by the event landing at this cycle's edge, cleared by the
       // status_clear registered two cycles before, the set winning.
-      if (pins.rst_n[0]) begin
+      if (!reset_now) begin
         clear_at_edge = cycle >= 2 && clear_log[cycle-2];
         expect_sat_sticky = (pins.out_valid[0] && pins.out_sat[0])
             || (expect_sat_sticky && !clear_at_edge);

@@ -305,7 +305,8 @@ module opah_cfd_checker #(
   logic [COVER_COUNT-1:0] cover_now;
   assign cover_now[C_MISSED_SATURATED] = missed_s2 && missed_count == MISSED_MAX;
   assign cover_now[C_FLUSH_DIVISION] = flush_s2 && in_flight;
-  assign cover_now[C_RESET_DIVISION] = !rst_n && in_flight_before_q;
+  // The synchronized reset: low at the next edge also after a pulse of rst_n between two edges.
+  assign cover_now[C_RESET_DIVISION] = !reset_all_rst_n && in_flight_before_q;
   assign cover_now[C_TIME_CLEAR_CROSSING] = crossing_s2 && clear_between_s2_q;
   assign cover_now[C_CLEAR_RACE_CONFIG_ERROR] = clear_s1 && config_error_s1;
   assign cover_now[C_CLEAR_RACE_CFD_MISSED] = clear_s2 && missed_s2;

@@ -6,8 +6,8 @@ CFD_MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 
 # Every case is written at both parameter sets; the top bench plays both builds.
 CFD_VECTOR_CASES := example walk_positive walk_negative close_crossings zero_crossing missed \
-  window full_scale noise valid_gaps flush reset_mid time_clear settings status_race random \
-  random_stress
+  window full_scale noise valid_gaps flush reset_mid reset_pulse time_clear settings status_race \
+  random random_stress
 # The walk cases, whose walk target (the specification's 0.05 sample) applies at the defaults.
 CFD_WALK_CASES := walk_positive walk_negative
 CFD_WALK_MAX := 0.05

@@ -68,13 +68,15 @@ def pulse_samples(params, amplitude, phase, length, negative=False):
 
 
 def active_cycles(lines):
-    """Cycles in which the block is out of reset: rst_n high in it and the two cycles before."""
+    """Cycles in which the block is out of reset: rst_n high in it and the two cycles before. A
+    reset pulse inside a cycle leaves rst_n high at the edge that ends it, the synchronizer's
+    first."""
     active = []
     highs = 0
     seen_reset = False
     for pins in lines:
         if not pins["rst_n"]:
-            highs = 0
+            highs = 1 if pins.get(om.RESET_PULSE, 0) else 0
             seen_reset = True
             active.append(False)
         else:
@@ -628,28 +630,38 @@ def check_reset_table(params):
     """rst_n high at edges r and r+1: the settings of cycle r+1 captured (config_error from r+3
     when they clamp); a sample below L in r+1, the arming sample in r+2, the crossing in r+3:
     cfd_trig in r+6, the time event in r+6+FINE_W with coarse T(r+2) = 1, or T(r+3) = 2 when
-    c(n) = 0."""
+    c(n) = 0. The same after a reset pulse inside cycle r-1 that no edge sees, amid samples: every
+    output 0 from that cycle to r+2."""
     p = params
-    r = 4
     high = min(1000, p.data_max)
     threshold = high // 2
-    for samples, coarse in (([0, high, high // 10], 1), ([0, threshold, 2 * threshold], 2)):
-        seq = Lines(p, cfd_delay=0, cfd_fraction=p.fraction_one // 2, arm_threshold=threshold,
-                    arm_hysteresis=high // 5, cross_window=4)
-        seq.reset(3)
-        seq.idle(2)
-        seq.samples(samples + [0] * 30)
-        outs, _, _ = compare(p, seq.lines, f"reset table {coarse}")
-        trigs = [cycle for cycle, out in enumerate(outs) if out["cfd_trig"]]
-        times = [cycle for cycle, out in enumerate(outs) if out["time_valid"]]
-        errors = [out["config_error"] for out in outs]
-        check(trigs == [r + 6] and times == [r + 6 + p.fine_w]
-              and outs[times[0]]["time_coarse"] == coarse
-              and outs[times[0]]["time_fine"] == (0 if coarse == 2 else outs[times[0]]["time_fine"])
-              and 1 in errors and errors.index(1) == r + 3
-              and not any(any(out.values()) for out in outs[:r + 3]),
-              f"reset table {p}: cfd_trig {trigs}, time_valid {times}, config_error from "
-              f"{errors.index(1) if 1 in errors else None}")
+    for pulse in (0, 1):
+        for samples, coarse in (([0, high, high // 10], 1), ([0, threshold, 2 * threshold], 2)):
+            seq = Lines(p, cfd_delay=0, cfd_fraction=p.fraction_one // 2,
+                        arm_threshold=threshold, arm_hysteresis=high // 5, cross_window=4)
+            seq.reset(3)
+            start = 0
+            if pulse:
+                seq.idle(2)
+                seq.samples([0] * 8)
+                start = seq.cycle(rst_n=0, rst_n_pulse=1, in_valid=1, in_data=0)
+            else:
+                seq.idle(1)
+            r = len(seq.lines)
+            seq.idle(1)
+            seq.samples(samples + [0] * 30)
+            outs, _, _ = compare(p, seq.lines, f"reset table {coarse}, pulse {pulse}")
+            trigs = [cycle for cycle, out in enumerate(outs) if out["cfd_trig"]]
+            times = [cycle for cycle, out in enumerate(outs) if out["time_valid"]]
+            errors = [out["config_error"] for out in outs[start:]]
+            check(trigs == [r + 6] and times == [r + 6 + p.fine_w]
+                  and outs[times[0]]["time_coarse"] == coarse
+                  and outs[times[0]]["time_fine"] == (0 if coarse == 2
+                                                      else outs[times[0]]["time_fine"])
+                  and 1 in errors and start + errors.index(1) == r + 3
+                  and not any(any(out.values()) for out in outs[start:r + 3]),
+                  f"reset table {p}, pulse {pulse}: cfd_trig {trigs}, time_valid {times}, "
+                  f"config_error from {start + errors.index(1) if 1 in errors else None}")
 
 
 def check_flush_table(params):

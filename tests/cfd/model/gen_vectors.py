@@ -20,7 +20,7 @@ import opah_cfd_model as om  # noqa: E402
 
 CASES = ("example", "walk_positive", "walk_negative", "close_crossings", "zero_crossing",
          "missed", "window", "full_scale", "noise", "valid_gaps", "flush", "reset_mid",
-         "time_clear", "settings", "status_race", "random", "random_stress")
+         "reset_pulse", "time_clear", "settings", "status_race", "random", "random_stress")
 
 PULSE_SPACING = 48
 
@@ -99,6 +99,11 @@ class Recipe:
     def reset(self, cycles=3, **pins):
         for _ in range(cycles):
             self.cycle(rst_n=0, **pins)
+
+    def reset_pulse(self, **pins):
+        """One cycle whose rst_n is low only between its two edges: the bench makes it a short
+        pulse after the falling clock edge, which no rising edge sees."""
+        self.cycle(rst_n=0, **{om.RESET_PULSE: 1}, **pins)
 
     def start(self, **settings):
         """Reset with these settings on the pins, then the two release clocks."""
@@ -330,9 +335,22 @@ def summarize(params, rec, record):
         "missed_count_max": max(out["missed_count"] for out in outs),
         "config_error_rises": sum(1 for left, right in zip(errors, errors[1:])
                                   if right and not left),
+        "rst_pulses": pulse_cycles(lines),
     }
     summary.update(figures)
     return summary, rows
+
+
+def pulse_cycles(lines):
+    """The cycles of the case's reset pulses, joined by commas, or none; each between two cycles
+    with rst_n high, as the bench's driver needs them."""
+    pulses = [cycle for cycle, line in enumerate(lines) if line.get(om.RESET_PULSE, 0)]
+    for cycle in pulses:
+        if cycle == 0 or cycle + 1 >= len(lines) or not lines[cycle - 1]["rst_n"] \
+                or not lines[cycle + 1]["rst_n"]:
+            raise CaseError(f"the reset pulse of cycle {cycle} is not between two cycles with "
+                            "rst_n high")
+    return ",".join(str(cycle) for cycle in pulses) if pulses else "none"
 
 
 def summary_line(name, summary):

@@ -84,6 +84,9 @@ SETTING_PINS = ("cfd_delay", "cfd_fraction", "cfd_negative", "arm_threshold", "a
                 "cross_window")
 PIN_DEFAULTS = {name: 0 for name in INPUT_PINS}
 PIN_DEFAULTS["rst_n"] = 1
+# Not a pin: set in a line whose rst_n is 0 when rst_n is low only between the two edges of that
+# cycle (it falls after the edge that starts the cycle and rises before the edge that ends it).
+RESET_PULSE = "rst_n_pulse"
 
 
 def pin_widths(params):
@@ -194,8 +197,10 @@ class Block:
 
     step(pins) takes the inputs on the pins in a cycle (driven just after the edge that starts
     it) and returns the outputs in that cycle: flop outputs after that edge, or reset values while
-    rst_n is low. Then it advances the state over the edge that ends the cycle. After each step,
-    `events` says what happened in that cycle (for the cases' bookkeeping and the checks)."""
+    rst_n is low. Then it advances the state over the edge that ends the cycle. A cycle with
+    rst_n 0 and rst_n_pulse 1 is a reset pulse inside the cycle: everything resets at once and
+    rst_n is high at the edge that ends it. After each step, `events` says what happened in that
+    cycle (for the cases' bookkeeping and the checks)."""
 
     def __init__(self, params=None):
         self.params = params or Params()
@@ -260,11 +265,14 @@ class Block:
 
     def _pins(self, pins):
         p = self.params
-        unknown = set(pins) - set(INPUT_PINS)
+        unknown = set(pins) - set(INPUT_PINS) - {RESET_PULSE}
         if unknown:
             raise KeyError(f"unknown pins {sorted(unknown)}")
         full = dict(PIN_DEFAULTS)
         full.update(pins)
+        pulse = full.pop(RESET_PULSE, 0)
+        if pulse not in (0, 1) or (pulse and full["rst_n"]):
+            raise ValueError(f"{RESET_PULSE} = {pulse} in a cycle with rst_n {full['rst_n']}")
         widths = dict(pin_widths(p)[0])
         for name in INPUT_PINS:
             value = full[name]
@@ -275,6 +283,7 @@ class Block:
                 full[name] = to_signed(value, width)
             elif not 0 <= value <= (1 << width) - 1:
                 raise ValueError(f"{name} = {value} does not fit {width} bits")
+        full[RESET_PULSE] = pulse
         return full
 
     def step(self, pins):
@@ -283,6 +292,10 @@ class Block:
         self.events = self._no_events()
         if not pins["rst_n"]:
             self._reset_all()
+            if pins[RESET_PULSE]:
+                # rst_n is high again at the edge that ends the cycle: the synchronizer's first
+                # flop leaves reset there, its output two edges after rst_n rose.
+                self.sync_first = 1
             return self.peek()
         outputs = self.peek()
         if self.sync_out:

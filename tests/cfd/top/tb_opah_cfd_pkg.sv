@@ -257,6 +257,23 @@ package tb_opah_cfd_pkg;
       #(half_period - skew);
       if (!vec.rst_n[0]) vif.rst_n = 1'b0;
     endtask
+
+    // A cycle whose rst_n low is a pulse inside it: the inputs as drive() gives them, rst_n kept
+    // high until delay after the falling clock edge and then driven low; returns there.
+    task automatic drive_pulse(pin_vector_t vec, realtime skew, realtime half_period,
+                               realtime delay);
+      pin_vector_t high;
+      high = vec;
+      high.rst_n = 1;
+      drive(high, skew, half_period);
+      #(delay);
+      vif.rst_n = 1'b0;
+    endtask
+
+    // The end of the pulse: rst_n high again, before the next rising edge.
+    task automatic end_pulse();
+      vif.rst_n = 1'b1;
+    endtask
   endclass
 
   // Samples every pin, inputs included, just before the rising edge that ends the cycle.
@@ -348,6 +365,27 @@ package tb_opah_cfd_pkg;
     function automatic void compare(int unsigned cycle, int line_number, pin_vector_t expected,
                                     pin_vector_t observed);
       cycle_failed = 1'b0;
+      compare_outputs(cycle, line_number, expected, observed);
+      checked_cycles++;
+      if (cycle_failed) mismatch_cycles++;
+    endfunction
+
+    // Every output 0 while a reset pulse holds rst_n low, the reset's values at once.
+    function automatic void compare_in_pulse(int unsigned cycle, int line_number,
+                                             pin_vector_t observed);
+      pin_vector_t zero;
+      zero = '{default: 0};
+      cycle_failed = 1'b0;
+      compare_outputs(cycle, line_number, zero, observed);
+      if (cycle_failed) begin
+        mismatch_cycles++;
+        $display("MISMATCH cycle %0d (vector line %0d): an output not 0 while rst_n is low", cycle,
+                 line_number);
+      end
+    endfunction
+
+    local function automatic void compare_outputs(int unsigned cycle, int line_number,
+                                                  pin_vector_t expected, pin_vector_t observed);
       compare_field(cycle, line_number, "cfd_trig", expected.cfd_trig, observed.cfd_trig);
       compare_field(cycle, line_number, "time_valid", expected.time_valid, observed.time_valid);
       compare_field(cycle, line_number, "time_coarse", expected.time_coarse, observed.time_coarse);
@@ -358,8 +396,6 @@ package tb_opah_cfd_pkg;
                     observed.missed_count);
       compare_field(cycle, line_number, "config_error", expected.config_error,
                     observed.config_error);
-      checked_cycles++;
-      if (cycle_failed) mismatch_cycles++;
     endfunction
   endclass
 
@@ -647,6 +683,12 @@ package tb_opah_cfd_pkg;
         walk_groups[expected.amplitude_group] = entry;
         walk_pulses++;
       end
+    endfunction
+
+    // A reset pulse inside the coming cycle, which the pins sampled at its end do not show: the
+    // reset history restarts as from rst_n's falling edge.
+    function automatic void reset_pulse();
+      rst_n_history = '{1'b0, 1'b0, 1'b0};
     endfunction
 
     // pins as sampled just before the edge that ends the cycle (rst_n is its level at that edge),

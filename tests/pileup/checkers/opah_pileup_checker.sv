@@ -112,8 +112,9 @@ module opah_pileup_checker #(
   logic [   COUNTERS-1:0]              counted;
   logic                                cleared;
 
-  // The block registers the pins of a clock when rst_n was high in it and the two before (the
-  // synchronizer's release seen from the pin): the specification's cycle r+1 is the first.
+  // The block registers the pins of a clock when rst_n was high in it and the two before, with no
+  // fall between (the synchronizer's release seen from the pin): the specification's cycle r+1
+  // is the first.
   assign running   = rst_n && rst_n_d1_q && rst_n_d2_q;
   assign restart   = running && (!running_d1_q || flush);
   assign flush_now = running && flush;
@@ -171,9 +172,26 @@ module opah_pileup_checker #(
   end
   assign due_now = due_q[0];
 
+  // rst_n of the clocks before and the pins histories behind the counts, cleared at once by rst_n
+  // as the block's flops are: a reset pulse between two edges, which no edge samples, restarts
+  // them all the same.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_n_d1_q   <= 1'b0;
+      rst_n_d2_q   <= 1'b0;
+      real_hist_q  <= '0;
+      live_hist_q  <= '0;
+      clear_hist_q <= '0;
+    end else begin
+      rst_n_d1_q   <= 1'b1;
+      rst_n_d2_q   <= rst_n_d1_q;
+      real_hist_q  <= {real_hist_q[COUNT_DELAY-2:0], running};
+      live_hist_q  <= {live_hist_q[COUNT_DELAY-2:0], running && !dead_now};
+      clear_hist_q <= {clear_hist_q[COUNT_DELAY-2:0], running && counters_clear};
+    end
+  end
+
   always_ff @(posedge clk) begin
-    rst_n_d1_q           <= rst_n;
-    rst_n_d2_q           <= rst_n_d1_q;
     running_d1_q         <= running;
     time_clear_d1_q      <= time_clear;
     time_d1_q            <= time_now;
@@ -185,9 +203,6 @@ module opah_pileup_checker #(
     decision_vetoed_d1_q <= decision_vetoed;
     decision_stamp_d1_q  <= decision_stamp;
     count_d1_q           <= count;
-    real_hist_q          <= {real_hist_q[COUNT_DELAY-2:0], running};
-    live_hist_q          <= {live_hist_q[COUNT_DELAY-2:0], running && !dead_now};
-    clear_hist_q         <= {clear_hist_q[COUNT_DELAY-2:0], running && counters_clear};
     if (!running) begin
       history_q      <= '0;
       since_veto_q   <= SINCE_W'(SINCE_MAX);

@@ -177,7 +177,8 @@ module opah_pileup_history_checker #(
   assign cover_now[C_FLUSH_HELD] = reset_all_rst_n && flush && flush_prev_q;
   assign cover_now[C_FLUSH_POST_CHANGE] = live_s2 && restart_s2 && restarted_q
       && post != post_prev_q;
-  assign cover_now[C_RESET_PENDING] = !rst_n && pending_before_q;
+  // The synchronized reset: low at the next edge also after a pulse of rst_n between two edges.
+  assign cover_now[C_RESET_PENDING] = !reset_all_rst_n && pending_before_q;
   assign cover_now[C_TIME_CLEAR_PENDING] = live_s2 && tclear_s2 && pending_before_time_clear;
   assign cover_now[C_STATUS_CLEAR_RACE] = status_clear_s1 && error_s1;
 

@@ -6,8 +6,8 @@ PILEUP_MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 
 # Every case is written at both parameter sets; the top bench plays both builds.
 PILEUP_VECTOR_CASES := isolated pairs_pre pairs_post trains every_clock windows_zero windows_max \
-  veto_short veto_long saturation clear_race flush_mid reset_mid time_clear settings_range \
-  poisson_low poisson_mid poisson_high random dense_random
+  veto_short veto_long saturation clear_race flush_mid reset_mid reset_pulse time_clear \
+  settings_range poisson_low poisson_mid poisson_high random dense_random
 PILEUP_POISSON_CASES := poisson_low poisson_mid poisson_high
 PILEUP_VECTORS_DIR := $(BUILD)/pileup/vectors
 PILEUP_VECTORS_REDUCED_DIR := $(BUILD)/pileup/vectors_reduced

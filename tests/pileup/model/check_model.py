@@ -46,13 +46,14 @@ CONFIG_LAT = 2          # a clamp or a status_clear of pins clock t, visible in 
 
 
 def active_cycles(lines):
-    """Cycles whose pins the block registers: rst_n high in it and the two cycles before."""
+    """Cycles whose pins the block registers: rst_n high in it and the two cycles before. A reset
+    pulse inside a cycle leaves rst_n high at the edge that ends it, the synchronizer's first."""
     active = []
     highs = 0
     seen_reset = False
     for pins in lines:
         if not pins["rst_n"]:
-            highs = 0
+            highs = 1 if pins.get(om.RESET_PULSE, 0) else 0
             seen_reset = True
             active.append(False)
         else:
@@ -505,26 +506,41 @@ def check_flush_table(params):
 def check_reset_table(params):
     """rst_n high at edges r and r+1: every output 0 up to r+2 and (but config_error) r+3;
     config_error in r+3 when the capture of r+1 clamps; real_time 1 in r+4, live_time 1 unless
-    veto in r+1; earliest decision in r+5+POST, the trigger of r+1, stamp 0."""
+    veto in r+1; earliest decision in r+5+POST, the trigger of r+1, stamp 0. The same after a
+    reset pulse inside cycle r-1 that no edge sees, with triggers pending: every output 0 from
+    that cycle on."""
     p = params
-    for veto in (0, 1):
-        for post in (0, 3, p.window_max):
-            seq = Lines(p, pre_window=p.window_max + 1, post_window=post, veto_holdoff=0)
-            seq.reset(3)
-            r = len(seq.lines) + 1          # rst_n high from r-1: edges r and r+1 see it
-            seq.idle(2)                     # cycles r-1 and r: not registered
-            seq.cycle(in_trig=1, veto=veto)     # r+1: the first registered
-            seq.idle(post + 10)
-            outs, _ = play(p, seq.lines, f"reset table {veto} {post}")
-            quiet = all(not any(out.values()) for out in outs[:r + 3])
-            check(quiet and outs[r + 3]["config_error"] == 1
-                  and not any(value for name, value in outs[r + 3].items()
-                              if name != "config_error")
-                  and outs[r + 4]["real_time"] == 1 and outs[r + 4]["live_time"] == 1 - veto,
-                  f"reset table {p}: outputs after release")
-            found = [(cycle - r, out["decision_stamp"], out["decision_vetoed"])
-                     for cycle, out in enumerate(outs) if out["decision_valid"]]
-            check(found == [(5 + post, 0, veto)], f"reset table {p}: decisions {found}")
+    for pulse in (0, 1):
+        for veto in (0, 1):
+            for post in (0, 3, p.window_max):
+                seq = Lines(p, pre_window=p.window_max + 1, post_window=post, veto_holdoff=0)
+                seq.reset(3)
+                start = 0
+                if pulse:
+                    seq.idle(2)
+                    seq.cycle(in_trig=1)
+                    seq.idle(3, in_trig=1, counters_clear=1)
+                    start = seq.cycle(rst_n=0, rst_n_pulse=1, in_trig=1)
+                    r = len(seq.lines)      # rst_n rises in cycle r-1: edges r and r+1 see it
+                    seq.idle(1, in_trig=1)  # cycles r-1 and r: not registered
+                else:
+                    r = len(seq.lines) + 1  # rst_n high from r-1: edges r and r+1 see it
+                    seq.idle(2)             # cycles r-1 and r: not registered
+                seq.cycle(in_trig=1, veto=veto)     # r+1: the first registered
+                seq.idle(post + 10)
+                outs, _ = play(p, seq.lines, f"reset table {pulse} {veto} {post}")
+                quiet = all(not any(out.values()) for out in outs[start:r + 3])
+                check(quiet and outs[r + 3]["config_error"] == 1
+                      and not any(value for name, value in outs[r + 3].items()
+                                  if name != "config_error")
+                      and outs[r + 4]["real_time"] == 1
+                      and outs[r + 4]["live_time"] == 1 - veto,
+                      f"reset table {p}, pulse {pulse}: outputs after release")
+                found = [(cycle - r, out["decision_stamp"], out["decision_vetoed"])
+                         for cycle, out in enumerate(outs) if out["decision_valid"]
+                         and cycle >= start]
+                check(found == [(5 + post, 0, veto)],
+                      f"reset table {p}, pulse {pulse}: decisions {found}")
     # Triggers in reset and in the release clocks are not registered.
     seq = Lines(p, pre_window=2, post_window=2)
     seq.reset(3)

@@ -21,8 +21,8 @@ import opah_pileup_model as om  # noqa: E402
 
 CASES = ("isolated", "pairs_pre", "pairs_post", "trains", "every_clock", "windows_zero",
          "windows_max", "veto_short", "veto_long", "saturation", "clear_race", "flush_mid",
-         "reset_mid", "time_clear", "settings_range", "poisson_low", "poisson_mid",
-         "poisson_high", "random", "dense_random")
+         "reset_mid", "reset_pulse", "time_clear", "settings_range", "poisson_low",
+         "poisson_mid", "poisson_high", "random", "dense_random")
 
 # Idle clocks after the last trigger's window, so every decision reaches the pins.
 DRAIN_MARGIN = om.DEFAULT.decision_lat + 2
@@ -84,6 +84,11 @@ class Recipe:
     def reset(self, cycles=3, **pins):
         for _ in range(cycles):
             self.cycle(rst_n=0, **pins)
+
+    def reset_pulse(self, **pins):
+        """One cycle whose rst_n is low only between its two edges: the bench makes it a short
+        pulse after the falling clock edge, which no rising edge sees."""
+        self.cycle(rst_n=0, **{om.RESET_PULSE: 1}, **pins)
 
     def start(self, **settings):
         """Reset with these settings on the pins, then the two release clocks."""
@@ -232,6 +237,7 @@ def summarize(params, rec, record):
         "config_error_rises": sum(1 for left, right in zip(errors, errors[1:])
                                   if right and not left),
         "saturated": ",".join(saturated) if saturated else "none",
+        "rst_pulses": pulse_cycles([line for line, _, _ in rec.rows]),
     }
     if rec.poisson is not None:
         rate, pre_w, post_w = rec.poisson
@@ -244,6 +250,18 @@ def summarize(params, rec, record):
         summary["dead_fraction"] = fraction(record["real_clocks"] - record["live_clocks"],
                                             record["real_clocks"])
     return summary
+
+
+def pulse_cycles(lines):
+    """The cycles of the case's reset pulses, joined by commas, or none; each between two cycles
+    with rst_n high, as the bench's driver needs them."""
+    pulses = [cycle for cycle, line in enumerate(lines) if line.get(om.RESET_PULSE, 0)]
+    for cycle in pulses:
+        if cycle == 0 or cycle + 1 >= len(lines) or not lines[cycle - 1]["rst_n"] \
+                or not lines[cycle + 1]["rst_n"]:
+            raise CaseError(f"the reset pulse of cycle {cycle} is not between two cycles with "
+                            "rst_n high")
+    return ",".join(str(cycle) for cycle in pulses) if pulses else "none"
 
 
 COVER_POINTS = (

@@ -114,6 +114,7 @@ module tb_opah_pileup #(
     scoreboard board;
     target_meter meter;
     pin_vector_t observed;
+    bit pulse_cycles[int unsigned];
 
     vec_path = required_plusarg("vec", "<case>.vec");
     sum_path = required_plusarg("sum", "<case>.sum");
@@ -142,6 +143,15 @@ module tb_opah_pileup #(
     board   = new(print_limit);
     meter   = new(params, print_limit, trig_list.triggers);
     u_clock.expect_cycles(vectors.cycles.size());
+    // The cycles whose rst_n low is a pulse inside the cycle, each between two with rst_n high.
+    cycle_list(sum_path, "rst_pulses", model.text("rst_pulses"), pulse_cycles);
+    foreach (pulse_cycles[cycle]) begin
+      if (cycle == 0 || cycle + 1 >= vectors.cycles.size() || vectors.cycles[cycle].rst_n != 0
+          || vectors.cycles[cycle-1].rst_n != 1 || vectors.cycles[cycle+1].rst_n != 1) begin
+        $fatal(1, "%s: the reset pulse of cycle %0d is not a low rst_n between two high ones",
+               vec_path, cycle);
+      end
+    end
 
     pins_decisions = 0;
     pins_accepted = 0;
@@ -149,8 +159,20 @@ module tb_opah_pileup #(
     driver.power_on();
     foreach (vectors.cycles[cycle]) begin
       @(posedge clk);
-      driver.drive(vectors.cycles[cycle], DriveSkew, ClkHalf);
-      #(ClkHalf - SampleSkew);
+      if (pulse_cycles.exists(cycle)) begin
+        // rst_n low between the edges of this cycle; every output 0 one skew after it fell.
+        driver.drive_pulse(vectors.cycles[cycle], DriveSkew, ClkHalf, ResetPulseDelay);
+        #(SampleSkew);
+        cycle_ok = board.compare_in_pulse(cycle, vectors.line_numbers[cycle], monitor.sample());
+        if (!cycle_ok && !checkers_only) $fatal(1, "%s", board.first_mismatch);
+        #(ResetPulseWidth - SampleSkew);
+        driver.end_pulse();
+        #(ClkHalf - SampleSkew - ResetPulseDelay - ResetPulseWidth);
+        meter.reset_pulse();
+      end else begin
+        driver.drive(vectors.cycles[cycle], DriveSkew, ClkHalf);
+        #(ClkHalf - SampleSkew);
+      end
       observed = monitor.sample();
       cycle_ok = board.compare(cycle, vectors.line_numbers[cycle], vectors.cycles[cycle], observed);
       if (!cycle_ok && !checkers_only) $fatal(1, "%s", board.first_mismatch);
@@ -277,8 +299,11 @@ module tb_opah_pileup #(
     end
 
     summary = $sformatf(
-        "%0d cycles compared, every output as the model; %0d triggers: %0d decided %s",
+        "%0d cycles compared, every output as the model%s; %0d triggers: %0d decided %s",
         board.checked_cycles,
+        pulse_cycles.size() == 0 ? "" : $sformatf(
+            " (%0d reset pulses between two edges, every output 0 within each)", pulse_cycles.size()
+        ),
         meter.triggers,
         meter.decided,
         $sformatf(

@@ -133,9 +133,12 @@ module opah_readout_checker #(
                          events_stored, events_dropped} == '0)
   else $error("an output pin is not 0 during reset or in the first cycle out of it");
 
-  // A word on the pins stays, with out_valid high, until it is taken.
+  // A word on the pins stays, with out_valid high, until it is taken. Only a reset takes it away:
+  // disabled by the synchronized reset as well as by rst_n, since a pulse of rst_n that falls and
+  // rises between two edges clears the stream with rst_n high at both of them, while the
+  // synchronized reset is low at the next edge.
   a_out_hold_until_taken :
-  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n || !reset_all_rst_n)
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ) && $stable(

@@ -6,8 +6,8 @@ READOUT_MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 
 # Every case is written at both parameter sets; the top bench plays both builds.
 READOUT_VECTOR_CASES := isolated retrigger shared_pre after_reset ready_random ready_toggle \
-  ready_stall space_boundary fifo_full flush reset_mid settings orphan valid_gaps time_clear \
-  status_race random random_stress throughput latency bypass ring_full_odd long_stream
+  ready_stall space_boundary fifo_full flush reset_mid reset_pulse settings orphan valid_gaps \
+  time_clear status_race random random_stress throughput latency bypass ring_full_odd long_stream
 READOUT_VECTORS_DIR := $(BUILD)/readout/vectors
 READOUT_VECTORS_REDUCED_DIR := $(BUILD)/readout/vectors_reduced
 

@@ -74,13 +74,15 @@ class Word:
 
 
 def active_cycles(lines):
-    """Cycles in which the block is out of reset: rst_n high in it and the two cycles before."""
+    """Cycles in which the block is out of reset: rst_n high in it and the two cycles before. A
+    reset pulse inside a cycle clears the block at once but leaves rst_n high at the edge that
+    ends it, which counts as the first of the two edges of the release."""
     active = []
     highs = 0
     seen_reset = False
     for pins in lines:
         if not pins["rst_n"]:
-            highs = 0
+            highs = 1 if pins.get("rst_pulse", 0) else 0
             seen_reset = True
             active.append(False)
         else:
@@ -589,6 +591,37 @@ def check_reset_table(params):
           f"reset table: first event {event.samples}, stamp {event.stamp}")
 
 
+def check_reset_pulse_table(params):
+    """The reset table for a pulse of rst_n inside cycle k, high at every edge: everything is
+    cleared at once, so every output is 0 from cycle k (a header held on the stream too); the
+    synchronizer's release is the two edges after rst_n rose, k+1 and k+2 (r = k+1), so the pins
+    of cycle k+2 are the first registered and captured: a trigger on that sample with POST 0 gives
+    its header in k+6, a clamp is visible in k+4, T(k+2) = 0."""
+    over = (1 << params.setting_w) - 1
+    lines = [{"rst_n": 0}] * 3
+    for index in range(12):
+        lines.append({"in_valid": 1, "in_data": index, "in_trig": int(index == 5),
+                      "window_pre": 1, "window_post": 1, "out_ready": 0})
+    pulse = len(lines)
+    lines.append({"rst_n": 0, "rst_pulse": 1, "in_valid": 1, "in_trig": 1})
+    for index in range(30):
+        lines.append({"in_valid": 1, "in_data": index, "in_trig": 1, "window_pre": over,
+                      "window_post": 0, "out_ready": 1})
+    outs, _, record = compare(params, lines, "reset pulse table")
+    check(outs[pulse - 1]["out_valid"] == 1,
+          "reset pulse table: no word waiting on the stream before the pulse")
+    header = next(cycle for cycle in range(pulse, len(outs)) if outs[cycle]["out_valid"])
+    errors = [out["config_error"] for out in outs[pulse:]]
+    check(header == pulse + 6 and errors.index(1) == 4
+          and all(not any(out.values()) for out in outs[pulse:pulse + 3]),
+          f"reset pulse table: pulse in {pulse}, header in {header}, config_error from "
+          f"{pulse + errors.index(1)}")
+    event = record["read_events"][0]
+    check(len(record["read_events"]) > 1 and event.samples == [1] and event.stamp == 0
+          and event.short,
+          f"reset pulse table: first event {event.samples}, stamp {event.stamp}")
+
+
 def check_retrigger_table(params):
     """The specification's retrigger table: PRE 2, POST 3, triggers on samples 10 and 12."""
     lines = [{"rst_n": 0}] * 3 + [{}] * 2
@@ -688,6 +721,7 @@ def main():
         check_latency(params)
         check_clamp(params)
         check_reset_table(params)
+        check_reset_pulse_table(params)
         check_retrigger_table(params)
         check_issue_table(params)
         check_flush_table(params)

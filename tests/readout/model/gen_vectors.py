@@ -19,9 +19,9 @@ import check_model  # noqa: E402
 import opah_readout_model as om  # noqa: E402
 
 CASES = ("isolated", "retrigger", "shared_pre", "after_reset", "ready_random", "ready_toggle",
-         "ready_stall", "space_boundary", "fifo_full", "flush", "reset_mid", "settings",
-         "orphan", "valid_gaps", "time_clear", "status_race", "random", "random_stress",
-         "throughput", "latency", "bypass", "ring_full_odd", "long_stream")
+         "ready_stall", "space_boundary", "fifo_full", "flush", "reset_mid", "reset_pulse",
+         "settings", "orphan", "valid_gaps", "time_clear", "status_race", "random",
+         "random_stress", "throughput", "latency", "bypass", "ring_full_odd", "long_stream")
 
 
 class CaseError(Exception):
@@ -82,6 +82,11 @@ class Recipe:
     def reset(self, cycles=3, **pins):
         for _ in range(cycles):
             self.cycle(rst_n=0, **pins)
+
+    def reset_pulse(self, **pins):
+        """rst_n low only between the falling clock edge of this cycle and the next rising edge:
+        high at every rising edge."""
+        self.cycle(rst_n=0, rst_pulse=1, **pins)
 
     def idle(self, cycles, **pins):
         for _ in range(cycles):
@@ -147,8 +152,8 @@ def hex_field(value, width):
 
 def field_widths(params):
     one = 1
-    return ([("rst_n", one), ("in_valid", one), ("in_data", params.data_w), ("in_trig", one),
-             ("flush", one), ("status_clear", one), ("time_clear", one),
+    return ([("rst_n", one), ("rst_pulse", one), ("in_valid", one), ("in_data", params.data_w),
+             ("in_trig", one), ("flush", one), ("status_clear", one), ("time_clear", one),
              ("window_pre", params.setting_w), ("window_post", params.setting_w),
              ("out_ready", one)],
             [("out_valid", one), ("out_data", 32), ("out_last", one), ("overflow", one),

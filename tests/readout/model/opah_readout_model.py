@@ -171,8 +171,11 @@ def decode_stream(params, words):
 # ---------------------------------------------------------------------------------------------
 # Cycle level: the whole block.
 
-INPUT_PINS = ("rst_n", "in_valid", "in_data", "in_trig", "flush", "status_clear", "time_clear",
-              "window_pre", "window_post", "out_ready")
+# rst_pulse is not a port: 1 in a cycle with rst_n low says that rst_n falls after the cycle's
+# falling clock edge and rises again before the rising edge that ends it, so that it is high at
+# every rising edge.
+INPUT_PINS = ("rst_n", "rst_pulse", "in_valid", "in_data", "in_trig", "flush", "status_clear",
+              "time_clear", "window_pre", "window_post", "out_ready")
 OUTPUT_PINS = ("out_valid", "out_data", "out_last", "overflow", "config_error", "trig_orphan",
                "events_stored", "events_dropped")
 PIN_DEFAULTS = {name: 0 for name in INPUT_PINS}
@@ -322,6 +325,8 @@ class Block:
                     raise ValueError(f"{name} = {value} does not fit SETTING_W")
             elif value not in (0, 1):
                 raise ValueError(f"{name} = {value} is not a bit")
+        if full["rst_pulse"] and full["rst_n"]:
+            raise ValueError("rst_pulse in a cycle with rst_n high")
         return full
 
     def step(self, pins):
@@ -330,6 +335,10 @@ class Block:
         self.events = self._no_events()
         if not pins["rst_n"]:
             self._reset_all()
+            if pins["rst_pulse"]:
+                # Everything is cleared at once, but rst_n is high again at the edge that ends
+                # the cycle: the synchronizer's first flop takes it there.
+                self.sync_first = 1
             return self.peek()
         outputs = self.peek()
         if self.sync_out:

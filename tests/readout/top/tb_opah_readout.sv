@@ -106,6 +106,7 @@ module tb_opah_readout #(
     scoreboard board;
     target_meter meter;
     pin_vector_t observed;
+    int unsigned pulses_driven;
 
     vec_path = required_plusarg("vec", "<case>.vec");
     sum_path = required_plusarg("sum", "<case>.sum");
@@ -134,10 +135,23 @@ module tb_opah_readout #(
     u_clock.expect_cycles(vectors.cycles.size());
 
     driver.power_on();
+    pulses_driven = 0;
     foreach (vectors.cycles[cycle]) begin
       @(posedge clk);
       driver.drive(vectors.cycles[cycle], DriveSkew, ClkHalf);
-      #(ClkHalf - SampleSkew);
+      if (vectors.cycles[cycle].rst_pulse[0]) begin
+        // A reset pulse between the falling clock edge and the next rising edge: every output is
+        // 0 while rst_n is still low, and the cycle's outputs are compared after its rise.
+        pulses_driven++;
+        driver.reset_pulse_fall(ResetPulseDelay);
+        #(ResetPulseWidth / 2);
+        board.compare_quiet(cycle, vectors.line_numbers[cycle], monitor.sample(1'b0));
+        #(ResetPulseWidth / 2);
+        driver.reset_pulse_rise();
+        #(ClkHalf - ResetPulseDelay - ResetPulseWidth - SampleSkew);
+      end else begin
+        #(ClkHalf - SampleSkew);
+      end
       observed = monitor.sample();
       board.compare(cycle, vectors.line_numbers[cycle], vectors.cycles[cycle], observed);
       meter.observe(cycle, observed, probe_sample());
@@ -179,6 +193,7 @@ module tb_opah_readout #(
     failed |= figure_differs(case_name, "words", meter.words, model.number("words"));
     failed |= figure_differs(case_name, "dropped events", meter.dropped, model.number("dropped"));
     failed |= figure_differs(case_name, "stored events", meter.stored, model.number("stored"));
+    failed |= figure_differs(case_name, "reset pulses seen", meter.reset_pulses, pulses_driven);
     if (meter.latency_count != 0 && (meter.latency_offset_min != LATENCY_OFFSET
                                      || meter.latency_offset_max != LATENCY_OFFSET)) begin
       $display("FAIL readout-top/%s: latency POST + %0d..%0d clocks, the specification POST + %0d",
@@ -208,6 +223,9 @@ module tb_opah_readout #(
           meter.dropped
       )
     };
+    if (pulses_driven != 0) begin
+      summary = {summary, $sformatf("; %0d reset pulses between edges", pulses_driven)};
+    end
     if (meter.latency_count != 0) begin
       summary = {
         summary,

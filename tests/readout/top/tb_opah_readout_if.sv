@@ -24,4 +24,8 @@ interface tb_opah_readout_if #(
   logic                        trig_orphan;
   logic        [  COUNT_W-1:0] events_stored;
   logic        [  COUNT_W-1:0] events_dropped;
+
+  // The falls of rst_n, so that a monitor sees a reset pulse that is over before it samples.
+  int unsigned                 rst_n_falls = 0;
+  always @(negedge rst_n) rst_n_falls <= rst_n_falls + 1;
 endinterface

@@ -4,10 +4,13 @@
 package tb_opah_readout_pkg;
   import tb_text_pkg::*;
 
-  // One clock cycle of a case: the 10 driven inputs then the 8 expected outputs, in file order.
-  // Signed fields hold their two's complement bits at port width.
+  // One clock cycle of a case: the 11 driven fields then the 8 expected outputs, in file order.
+  // Signed fields hold their two's complement bits at port width. rst_pulse is no port: with rst_n
+  // 0 it makes the cycle's low rst_n a pulse between the falling clock edge and the next rising
+  // edge; in a monitor's sample it says that such a pulse was seen.
   typedef struct {
     int unsigned rst_n;
+    int unsigned rst_pulse;
     int unsigned in_valid;
     int unsigned in_data;
     int unsigned in_trig;
@@ -28,9 +31,9 @@ package tb_opah_readout_pkg;
   } pin_vector_t;
 
   localparam string FIELD_NAMES = {
-    "rst_n in_valid in_data in_trig flush status_clear time_clear window_pre window_post ",
-    "out_ready out_valid out_data out_last overflow config_error trig_orphan events_stored ",
-    "events_dropped"
+    "rst_n rst_pulse in_valid in_data in_trig flush status_clear time_clear window_pre ",
+    "window_post out_ready out_valid out_data out_last overflow config_error trig_orphan ",
+    "events_stored events_dropped"
   };
 
   // The block's parameters as the bench was built with them.
@@ -83,29 +86,32 @@ package tb_opah_readout_pkg;
     virtual function automatic pin_vector_t unpack(longint unsigned field_values[]);
       pin_vector_t row;
       row.rst_n = 32'(field_values[0]);
-      row.in_valid = 32'(field_values[1]);
-      row.in_data = 32'(field_values[2]);
-      row.in_trig = 32'(field_values[3]);
-      row.flush = 32'(field_values[4]);
-      row.status_clear = 32'(field_values[5]);
-      row.time_clear = 32'(field_values[6]);
-      row.window_pre = 32'(field_values[7]);
-      row.window_post = 32'(field_values[8]);
-      row.out_ready = 32'(field_values[9]);
-      row.out_valid = 32'(field_values[10]);
-      row.out_data = 32'(field_values[11]);
-      row.out_last = 32'(field_values[12]);
-      row.overflow = 32'(field_values[13]);
-      row.config_error = 32'(field_values[14]);
-      row.trig_orphan = 32'(field_values[15]);
-      row.events_stored = 32'(field_values[16]);
-      row.events_dropped = 32'(field_values[17]);
+      row.rst_pulse = 32'(field_values[1]);
+      row.in_valid = 32'(field_values[2]);
+      row.in_data = 32'(field_values[3]);
+      row.in_trig = 32'(field_values[4]);
+      row.flush = 32'(field_values[5]);
+      row.status_clear = 32'(field_values[6]);
+      row.time_clear = 32'(field_values[7]);
+      row.window_pre = 32'(field_values[8]);
+      row.window_post = 32'(field_values[9]);
+      row.out_ready = 32'(field_values[10]);
+      row.out_valid = 32'(field_values[11]);
+      row.out_data = 32'(field_values[12]);
+      row.out_last = 32'(field_values[13]);
+      row.overflow = 32'(field_values[14]);
+      row.config_error = 32'(field_values[15]);
+      row.trig_orphan = 32'(field_values[16]);
+      row.events_stored = 32'(field_values[17]);
+      row.events_dropped = 32'(field_values[18]);
+      if (row.rst_pulse != 0 && row.rst_n != 0) $fatal(1, "rst_pulse in a cycle with rst_n high");
       return row;
     endfunction
 
     function automatic void load(string path, params_t params);
       expect_format("# Params(", params_line(params), "# rst_n ", "# ", FIELD_NAMES,
                     '{
+                        1,
                         1,
                         1,
                         params.data_w,
@@ -130,7 +136,8 @@ package tb_opah_readout_pkg;
   endclass
 
   // Drives the 10 inputs of a cycle just after the rising edge that starts it. rst_n is
-  // asynchronous: a falling rst_n is driven in the middle of its cycle, a rising one with the rest.
+  // asynchronous: a falling rst_n is driven in the middle of its cycle, a rising one with the rest;
+  // a reset pulse falls and rises again within its cycle (reset_pulse_fall, reset_pulse_rise).
   class pin_driver #(
       int DATA_W    = 16,
       int SETTING_W = 11,
@@ -180,7 +187,18 @@ package tb_opah_readout_pkg;
       vif.out_ready = vec.out_ready[0];
       if (vec.rst_n[0]) vif.rst_n = 1'b1;
       #(half_period - skew);
-      if (!vec.rst_n[0]) vif.rst_n = 1'b0;
+      if (!vec.rst_n[0] && !vec.rst_pulse[0]) vif.rst_n = 1'b0;
+    endtask
+
+    // A reset pulse, called in the middle of its cycle: rst_n falls `delay` after the falling clock
+    // edge (returns there); reset_pulse_rise ends it before the next rising edge.
+    task automatic reset_pulse_fall(realtime delay);
+      #(delay);
+      vif.rst_n = 1'b0;
+    endtask
+
+    task automatic reset_pulse_rise();
+      vif.rst_n = 1'b1;
     endtask
   endclass
 
@@ -204,9 +222,19 @@ package tb_opah_readout_pkg;
       vif = pins;
     endfunction
 
-    function automatic pin_vector_t sample ();
+    // The falls of rst_n counted by the interface up to the last sample.
+    local int unsigned rst_n_falls_seen = 0;
+
+    // With end_of_cycle, rst_pulse tells whether rst_n fell since the last such sample and is high
+    // again: a pulse that no edge saw.
+    function automatic pin_vector_t sample (bit end_of_cycle = 1'b1);
       pin_vector_t pins;
       pins.rst_n = 32'(vif.rst_n);
+      pins.rst_pulse = 0;
+      if (end_of_cycle) begin
+        pins.rst_pulse   = 32'(vif.rst_n && vif.rst_n_falls != rst_n_falls_seen);
+        rst_n_falls_seen = vif.rst_n_falls;
+      end
       pins.in_valid = 32'(vif.in_valid);
       pins.in_data = 32'(unsigned'(vif.in_data));
       pins.in_trig = 32'(vif.in_trig);
@@ -272,6 +300,24 @@ package tb_opah_readout_pkg;
       checked_cycles++;
       if (cycle_failed) mismatch_cycles++;
     endfunction
+
+    // Every output 0 while rst_n is low in a reset pulse: the reset clears them at once.
+    function automatic void compare_quiet(int unsigned cycle, int line_number,
+                                          pin_vector_t observed);
+      cycle_failed = 1'b0;
+      compare_field(cycle, line_number, "out_valid in the reset pulse", 0, observed.out_valid);
+      compare_field(cycle, line_number, "out_data in the reset pulse", 0, observed.out_data);
+      compare_field(cycle, line_number, "out_last in the reset pulse", 0, observed.out_last);
+      compare_field(cycle, line_number, "overflow in the reset pulse", 0, observed.overflow);
+      compare_field(cycle, line_number, "config_error in the reset pulse", 0,
+                    observed.config_error);
+      compare_field(cycle, line_number, "trig_orphan in the reset pulse", 0, observed.trig_orphan);
+      compare_field(cycle, line_number, "events_stored in the reset pulse", 0,
+                    observed.events_stored);
+      compare_field(cycle, line_number, "events_dropped in the reset pulse", 0,
+                    observed.events_dropped);
+      if (cycle_failed) mismatch_cycles++;
+    endfunction
   endclass
 
   // A trigger on a registered sample, as the pins show it: its cycle, the time base value of that
@@ -301,6 +347,8 @@ package tb_opah_readout_pkg;
     int unsigned           cut;
     int unsigned           dropped;
     int unsigned           stored;
+    // Reset pulses seen on rst_n between two edges.
+    int unsigned           reset_pulses;
     // The stream.
     int unsigned           words;
     int unsigned           events_read;
@@ -356,6 +404,7 @@ package tb_opah_readout_pkg;
       cut = 0;
       dropped = 0;
       stored = 0;
+      reset_pulses = 0;
       words = 0;
       events_read = 0;
       rate_events = 0;
@@ -462,13 +511,19 @@ package tb_opah_readout_pkg;
       end
     endfunction
 
-    // pins as sampled just before the edge that ends the cycle (rst_n is its level at that edge),
-    // probe the block's write-side decisions of the same cycle.
+    // pins as sampled just before the edge that ends the cycle (rst_n is its level at that edge,
+    // rst_pulse whether it fell and rose again since the last edge), probe the block's write-side
+    // decisions of the same cycle.
     function automatic void observe(int unsigned cycle, pin_vector_t pins, probe_t probe);
       bit registered;
       bit first_registered;
       bit sample_in;
       bit taken;
+      // A fall of rst_n resets the synchronizer at once: the edges before it no longer count.
+      if (pins.rst_pulse[0]) begin
+        rst_n_history = '{1'b0, 1'b0, 1'b0};
+        reset_pulses++;
+      end
       rst_n_history = '{rst_n_history[1], rst_n_history[2], pins.rst_n[0]};
       // The specification's release: the inputs of a cycle are registered when rst_n was high at
       // the two edges before it and at the edge that ends it; the first such cycle is r+1.

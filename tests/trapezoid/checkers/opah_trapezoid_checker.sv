@@ -62,7 +62,10 @@ module opah_trapezoid_checker #(
   always @(posedge clk) if (!rst_n) reset_edges_seen <= {reset_edges_seen[0], 1'b1};
   assign checks_on = reset_edges_seen[1];
 
-  // Pin history, sampled at every edge (the value of the cycle that the edge ends).
+  // Pin history, sampled at every edge (the value of the cycle that the edge ends). The history of
+  // rst_n and of the registered cycles is cleared by rst_n's falling edge, as the block's reset
+  // synchronizer is: a pulse of rst_n that falls and rises between two edges, which no edge
+  // samples, still resets the block at once and restarts its release.
   logic [     HISTORY:1] rst_n_history;
   logic [     LATENCY:1] valid_history;
   logic [     LATENCY:1] flush_history;
@@ -74,11 +77,19 @@ module opah_trapezoid_checker #(
   logic                  capture_now;
   logic                  clamp_now;
   logic                  orphan_now;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_n_history      <= '0;
+      registered_history <= '0;
+    end else begin
+      // rst_n is high at this edge.
+      rst_n_history      <= {rst_n_history[HISTORY-1:1], 1'b1};
+      registered_history <= {registered_history[FLAG_HISTORY-1:1], registered};
+    end
+  end
   always_ff @(posedge clk) begin
-    rst_n_history        <= {rst_n_history[HISTORY-1:1], rst_n};
     valid_history        <= {valid_history[LATENCY-1:1], in_valid};
     flush_history        <= {flush_history[LATENCY-1:1], flush};
-    registered_history   <= {registered_history[FLAG_HISTORY-1:1], registered};
     orphan_history       <= {orphan_history[FLAG_HISTORY-1:1], orphan_now};
     clamp_history        <= {clamp_history[FLAG_HISTORY-1:1], clamp_now};
     status_clear_history <= {status_clear_history[FLAG_HISTORY-1:1], status_clear};

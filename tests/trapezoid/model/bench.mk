@@ -7,7 +7,8 @@ TRAPEZOID_MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 
 # Every case is written at both parameter sets; the top bench plays both builds.
 TRAPEZOID_VECTOR_CASES := exp_matched exp_mismatched step_m0 impulse_m0 k_m_extremes full_scale \
-  long_dc pileup valid_gaps flush_mid reset_mid settings saturation orphan random random_noise
+  long_dc pileup valid_gaps flush_mid reset_mid reset_pulse settings saturation orphan random \
+  random_noise
 TRAPEZOID_VECTORS_DIR := $(BUILD)/trapezoid/vectors
 TRAPEZOID_VECTORS_REDUCED_DIR := $(BUILD)/trapezoid/vectors_reduced
 

@@ -95,13 +95,15 @@ def rounded(s_word, total, width):
 
 
 def active_cycles(lines):
-    """Cycles in which the block is out of reset: rst_n high in it and the two cycles before."""
+    """Cycles in which the block is out of reset: rst_n high in it and the two cycles before. A
+    reset pulse inside a cycle clears the block at once but leaves rst_n high at the edge that
+    ends it, which counts as the first of the two edges of the release."""
     active = []
     highs = 0
     seen_reset = False
     for pins in lines:
         if not pins["rst_n"]:
-            highs = 0
+            highs = 1 if pins.get("rst_pulse", 0) else 0
             seen_reset = True
             active.append(False)
         else:
@@ -190,7 +192,10 @@ def golden(params, lines):
             fate = "out"
             if dropped:
                 fate = "dropped"
-            elif cycle + om.LATENCY >= count or not active[cycle + om.LATENCY]:
+            elif cycle + om.LATENCY >= count or not all(
+                    active[cycle + 1:cycle + om.LATENCY + 1]):
+                # A reset in any cycle up to the output's clears the sample in flight (a reset
+                # pulse leaves only two cycles inactive).
                 fate = "cut"
             s_word = int(exact[n])
             trap, sat, _ = rounded(s_word, frac + values["trap_shift"], p.data_w)
@@ -819,6 +824,35 @@ def check_reset_table(params):
           f"flush at release: first output {first}, epochs {len(record['epochs'])}")
 
 
+def check_reset_pulse_table(params):
+    """A pulse of rst_n inside cycle k, high at every edge, with a capture pending: every output
+    0 from cycle k; rst_n high at edges k+1 and k+2 (r = k+1), so the pins of k+2 are captured,
+    config_error is high from k+4, trap_valid and the earliest energy event come in k+6; the
+    capture pending at the pulse gives no event."""
+    base = settings_pins(peak_delay=5)
+    over = settings_pins(rise=params.rise_max + 1, peak_delay=0)
+    lines = [{"rst_n": 0}] * 3 + [dict(base)] * 2
+    for n in range(8):
+        lines.append(dict(base, in_valid=1, in_data=n + 1, in_trig=int(n == 4)))
+    k = len(lines)
+    lines.append(dict(over, rst_n=0, rst_pulse=1, in_valid=1, in_data=9, in_trig=1))
+    for n in range(12):
+        lines.append(dict(over, in_valid=1, in_data=n + 10, in_trig=1))
+    outs, _, record = compare(params, lines, "reset pulse table")
+    check(all(not any(out.values()) for out in outs[k:k + 3]),
+          "reset pulse table: outputs 0 from k to k+2")
+    errors = [out["config_error"] for out in outs[k:]]
+    first = next(cycle for cycle in range(k, len(outs)) if outs[cycle]["trap_valid"])
+    first_energy = next(cycle for cycle in range(k, len(outs)) if outs[cycle]["energy_valid"])
+    check(errors.index(1) == 4 and first == k + 6 and first_energy == k + 6,
+          f"reset pulse table: pulse in {k}, config_error from {k + errors.index(1)}, first "
+          f"trap_valid {first}, energy {first_energy}")
+    check(record["epochs"][-1].capture_cycle == k + 2 and record["unclocked"] == [k, k + 1]
+          and all(event["trigger_cycle"] > k for event in record["energy"]),
+          f"reset pulse table: capture {record['epochs'][-1].capture_cycle}, unregistered "
+          f"{record['unclocked']}")
+
+
 def check_status_table(params):
     """trig_orphan and config_error for pins of cycle t visible from t+2; status_clear of cycle
     t clears what came before and keeps what the pins of t cause, a flush in it too."""
@@ -904,6 +938,7 @@ def main():
         check_gap_table(params)
         check_flush_table(params)
         check_reset_table(params)
+        check_reset_pulse_table(params)
         check_status_table(params)
         sessions = 5
         for session in range(sessions):

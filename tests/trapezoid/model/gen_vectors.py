@@ -20,8 +20,8 @@ import check_model  # noqa: E402
 import opah_trapezoid_model as om  # noqa: E402
 
 CASES = ("exp_matched", "exp_mismatched", "step_m0", "impulse_m0", "k_m_extremes", "full_scale",
-         "long_dc", "pileup", "valid_gaps", "flush_mid", "reset_mid", "settings", "saturation",
-         "orphan", "random", "random_noise")
+         "long_dc", "pileup", "valid_gaps", "flush_mid", "reset_mid", "reset_pulse", "settings",
+         "saturation", "orphan", "random", "random_noise")
 
 # The specification's targets.
 ACCURACY_TARGET_LSB = 1.0
@@ -74,6 +74,11 @@ class Recipe:
     def reset(self, cycles=3, **pins):
         for _ in range(cycles):
             self.cycle(rst_n=0, **pins)
+
+    def reset_pulse(self, **pins):
+        """rst_n low only between the falling clock edge of this cycle and the next rising edge:
+        high at every rising edge."""
+        self.cycle(rst_n=0, rst_pulse=1, **pins)
 
     def start(self, **values):
         """Settings, a reset and the two release clocks: the next clock is x(0)."""

@@ -299,8 +299,11 @@ class PeakCapture:
 # ---------------------------------------------------------------------------------------------
 # Cycle level: the whole block.
 
-INPUT_PINS = ("rst_n", "in_valid", "in_data", "in_trig", "flush", "status_clear", "rise", "flat",
-              "decay", "trap_shift", "energy_shift", "peak_delay")
+# rst_pulse is not a port: 1 in a cycle with rst_n low says that rst_n falls after the cycle's
+# falling clock edge and rises again before the rising edge that ends it, so that it is high at
+# every rising edge.
+INPUT_PINS = ("rst_n", "rst_pulse", "in_valid", "in_data", "in_trig", "flush", "status_clear",
+              "rise", "flat", "decay", "trap_shift", "energy_shift", "peak_delay")
 OUTPUT_PINS = ("trap_valid", "trap_data", "trap_sat", "energy_valid", "energy", "energy_sat",
                "energy_pileup", "config_error", "trig_orphan")
 PIN_DEFAULTS = {name: 0 for name in INPUT_PINS}
@@ -433,6 +436,8 @@ class Block:
                 full[name] = to_signed(value, p.data_w)
             elif not 0 <= value < (1 << widths[name]):
                 raise ValueError(f"{name} = {value} does not fit its {widths[name]} bits")
+        if full["rst_pulse"] and full["rst_n"]:
+            raise ValueError("rst_pulse in a cycle with rst_n high")
         return full
 
     def step(self, pins):
@@ -441,6 +446,10 @@ class Block:
         self.events = self._no_events()
         if not pins["rst_n"]:
             self._reset_all()
+            if pins["rst_pulse"]:
+                # Everything is cleared at once, but rst_n is high again at the edge that ends
+                # the cycle: the synchronizer's first flop takes it there.
+                self.sync_first = 1
             return self.peek()
         outputs = self.peek()
         if self.sync_out:

@@ -119,6 +119,7 @@ module tb_opah_trapezoid #(
     scoreboard board;
     target_meter meter;
     pin_vector_t observed;
+    int unsigned pulses_driven;
 
     vec_path = required_plusarg("vec", "<case>.vec");
     ref_path = required_plusarg("ref", "<case>.ref");
@@ -159,10 +160,23 @@ module tb_opah_trapezoid #(
     u_clock.expect_cycles(vectors.cycles.size());
 
     driver.power_on();
+    pulses_driven = 0;
     foreach (vectors.cycles[cycle]) begin
       @(posedge clk);
       driver.drive(vectors.cycles[cycle], DriveSkew, ClkHalf);
-      #(ClkHalf - SampleSkew);
+      if (vectors.cycles[cycle].rst_pulse[0]) begin
+        // A reset pulse between the falling clock edge and the next rising edge: every output is
+        // 0 while rst_n is still low, and the cycle's outputs are compared after its rise.
+        pulses_driven++;
+        driver.reset_pulse_fall(ResetPulseDelay);
+        #(ResetPulseWidth / 2);
+        board.compare_quiet(cycle, vectors.line_numbers[cycle], monitor.sample(1'b0));
+        #(ResetPulseWidth / 2);
+        driver.reset_pulse_rise();
+        #(ClkHalf - ResetPulseDelay - ResetPulseWidth - SampleSkew);
+      end else begin
+        #(ClkHalf - SampleSkew);
+      end
       observed = monitor.sample();
       board.compare(cycle, vectors.line_numbers[cycle], vectors.cycles[cycle], observed);
       meter.observe(cycle, observed);
@@ -181,6 +195,7 @@ module tb_opah_trapezoid #(
       failed = 1'b1;
     end
     failed |= count_differs(case_name, "cycles", vectors.cycles.size(), model.number("cycles"));
+    failed |= count_differs(case_name, "reset pulses seen", meter.reset_pulses, pulses_driven);
     failed |= count_differs(case_name, "valid samples", meter.samples, model.number("samples"));
     failed |= count_differs(case_name, "trap_valid clocks", meter.outputs, model.number("outputs"));
     failed |= count_differs(
@@ -288,6 +303,9 @@ module tb_opah_trapezoid #(
         meter.stretch_samples,
         "samples out"
     );
+    if (pulses_driven != 0) begin
+      summary = {summary, $sformatf("; %0d reset pulses between edges", pulses_driven)};
+    end
     if (meter.energy_count != 0) begin
       summary = {
         summary,

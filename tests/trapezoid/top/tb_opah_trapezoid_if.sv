@@ -31,4 +31,8 @@ interface tb_opah_trapezoid_if #(
   logic                          energy_pileup;
   logic                          config_error;
   logic                          trig_orphan;
+
+  // The falls of rst_n, so that a monitor sees a reset pulse that is over before it samples.
+  int unsigned                   rst_n_falls = 0;
+  always @(negedge rst_n) rst_n_falls <= rst_n_falls + 1;
 endinterface

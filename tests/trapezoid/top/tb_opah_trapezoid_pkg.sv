@@ -9,10 +9,13 @@ package tb_opah_trapezoid_pkg;
   // A sample still without its trap_valid this many clocks after its cycle is lost.
   localparam int LOST_AFTER = 16;
 
-  // One clock cycle of a case: the 12 driven inputs then the 9 expected outputs, in file order.
-  // Signed fields hold their two's complement bits at port width.
+  // One clock cycle of a case: the 13 driven fields then the 9 expected outputs, in file order.
+  // Signed fields hold their two's complement bits at port width. rst_pulse is no port: with rst_n
+  // 0 it makes the cycle's low rst_n a pulse between the falling clock edge and the next rising
+  // edge; in a monitor's sample it says that such a pulse was seen.
   typedef struct {
     longint unsigned rst_n;
+    longint unsigned rst_pulse;
     longint unsigned in_valid;
     longint unsigned in_data;
     longint unsigned in_trig;
@@ -36,9 +39,9 @@ package tb_opah_trapezoid_pkg;
   } pin_vector_t;
 
   localparam string FIELD_NAMES = {
-    "rst_n in_valid in_data in_trig flush status_clear rise flat decay trap_shift energy_shift ",
-    "peak_delay trap_valid trap_data trap_sat energy_valid energy energy_sat energy_pileup ",
-    "config_error trig_orphan"
+    "rst_n rst_pulse in_valid in_data in_trig flush status_clear rise flat decay trap_shift ",
+    "energy_shift peak_delay trap_valid trap_data trap_sat energy_valid energy energy_sat ",
+    "energy_pileup config_error trig_orphan"
   };
 
   // The block's parameters as the bench was built with them, and the derived constants the
@@ -117,32 +120,35 @@ package tb_opah_trapezoid_pkg;
     virtual function automatic pin_vector_t unpack(longint unsigned field_values[]);
       pin_vector_t row;
       row.rst_n = field_values[0];
-      row.in_valid = field_values[1];
-      row.in_data = field_values[2];
-      row.in_trig = field_values[3];
-      row.flush = field_values[4];
-      row.status_clear = field_values[5];
-      row.rise = field_values[6];
-      row.flat = field_values[7];
-      row.decay = field_values[8];
-      row.trap_shift = field_values[9];
-      row.energy_shift = field_values[10];
-      row.peak_delay = field_values[11];
-      row.trap_valid = field_values[12];
-      row.trap_data = field_values[13];
-      row.trap_sat = field_values[14];
-      row.energy_valid = field_values[15];
-      row.energy = field_values[16];
-      row.energy_sat = field_values[17];
-      row.energy_pileup = field_values[18];
-      row.config_error = field_values[19];
-      row.trig_orphan = field_values[20];
+      row.rst_pulse = field_values[1];
+      row.in_valid = field_values[2];
+      row.in_data = field_values[3];
+      row.in_trig = field_values[4];
+      row.flush = field_values[5];
+      row.status_clear = field_values[6];
+      row.rise = field_values[7];
+      row.flat = field_values[8];
+      row.decay = field_values[9];
+      row.trap_shift = field_values[10];
+      row.energy_shift = field_values[11];
+      row.peak_delay = field_values[12];
+      row.trap_valid = field_values[13];
+      row.trap_data = field_values[14];
+      row.trap_sat = field_values[15];
+      row.energy_valid = field_values[16];
+      row.energy = field_values[17];
+      row.energy_sat = field_values[18];
+      row.energy_pileup = field_values[19];
+      row.config_error = field_values[20];
+      row.trig_orphan = field_values[21];
+      if (row.rst_pulse != 0 && row.rst_n != 0) $fatal(1, "rst_pulse in a cycle with rst_n high");
       return row;
     endfunction
 
     function automatic void load(string path, params_t params);
       expect_format("# Params(", params_line(params), "# rst_n ", "# ", FIELD_NAMES,
                     '{
+                        1,
                         1,
                         1,
                         params.data_w,
@@ -226,7 +232,8 @@ package tb_opah_trapezoid_pkg;
   endclass
 
   // Drives the 12 inputs of a cycle just after the rising edge that starts it. rst_n is
-  // asynchronous: a falling rst_n is driven in the middle of its cycle, a rising one with the rest.
+  // asynchronous: a falling rst_n is driven in the middle of its cycle, a rising one with the rest;
+  // a reset pulse falls and rises again within its cycle (reset_pulse_fall, reset_pulse_rise).
   class pin_driver #(
       int DATA_W      = 16,
       int DECAY_W     = 24,
@@ -292,7 +299,18 @@ package tb_opah_trapezoid_pkg;
       vif.peak_delay = PEAK_PIN_W'(vec.peak_delay);
       if (vec.rst_n[0]) vif.rst_n = 1'b1;
       #(half_period - skew);
-      if (!vec.rst_n[0]) vif.rst_n = 1'b0;
+      if (!vec.rst_n[0] && !vec.rst_pulse[0]) vif.rst_n = 1'b0;
+    endtask
+
+    // A reset pulse, called in the middle of its cycle: rst_n falls `delay` after the falling clock
+    // edge (returns there); reset_pulse_rise ends it before the next rising edge.
+    task automatic reset_pulse_fall(realtime delay);
+      #(delay);
+      vif.rst_n = 1'b0;
+    endtask
+
+    task automatic reset_pulse_rise();
+      vif.rst_n = 1'b1;
     endtask
   endclass
 
@@ -328,10 +346,20 @@ package tb_opah_trapezoid_pkg;
       vif = pins;
     endfunction
 
-    // An output bit that is X or Z reads as a mismatch against any expected value.
-    function automatic pin_vector_t sample ();
+    // The falls of rst_n counted by the interface up to the last end-of-cycle sample.
+    local int unsigned rst_n_falls_seen = 0;
+
+    // An output bit that is X or Z reads as a mismatch against any expected value. With
+    // end_of_cycle, rst_pulse tells whether rst_n fell since the last such sample and is high
+    // again: a pulse that no edge saw.
+    function automatic pin_vector_t sample (bit end_of_cycle = 1'b1);
       pin_vector_t pins;
       pins.rst_n = 64'(vif.rst_n);
+      pins.rst_pulse = 0;
+      if (end_of_cycle) begin
+        pins.rst_pulse   = 64'(vif.rst_n && vif.rst_n_falls != rst_n_falls_seen);
+        rst_n_falls_seen = vif.rst_n_falls;
+      end
       pins.in_valid = 64'(vif.in_valid);
       pins.in_data = 64'(unsigned'(vif.in_data));
       pins.in_trig = 64'(vif.in_trig);
@@ -402,6 +430,25 @@ package tb_opah_trapezoid_pkg;
       checked_cycles++;
       if (cycle_failed) mismatch_cycles++;
     endfunction
+
+    // Every output 0 while rst_n is low in a reset pulse: the reset clears them at once.
+    function automatic void compare_quiet(int unsigned cycle, int line_number,
+                                          pin_vector_t observed);
+      cycle_failed = 1'b0;
+      compare_field(cycle, line_number, "trap_valid in the reset pulse", 0, observed.trap_valid);
+      compare_field(cycle, line_number, "trap_data in the reset pulse", 0, observed.trap_data);
+      compare_field(cycle, line_number, "trap_sat in the reset pulse", 0, observed.trap_sat);
+      compare_field(cycle, line_number, "energy_valid in the reset pulse", 0,
+                    observed.energy_valid);
+      compare_field(cycle, line_number, "energy in the reset pulse", 0, observed.energy);
+      compare_field(cycle, line_number, "energy_sat in the reset pulse", 0, observed.energy_sat);
+      compare_field(cycle, line_number, "energy_pileup in the reset pulse", 0,
+                    observed.energy_pileup);
+      compare_field(cycle, line_number, "config_error in the reset pulse", 0,
+                    observed.config_error);
+      compare_field(cycle, line_number, "trig_orphan in the reset pulse", 0, observed.trig_orphan);
+      if (cycle_failed) mismatch_cycles++;
+    endfunction
   endclass
 
   // A capture of the settings as the pins show it: reset release or flush.
@@ -453,6 +500,8 @@ package tb_opah_trapezoid_pkg;
     int unsigned       dropped;
     int unsigned       cut;
     int unsigned       in_reset;
+    // Reset pulses seen on rst_n between two edges.
+    int unsigned       reset_pulses;
     // Trapezoid latency over every output.
     int unsigned       latency_count;
     int                latency_min;
@@ -482,7 +531,9 @@ package tb_opah_trapezoid_pkg;
     longint            flat_span_max;
     longint            tail_max;
 
+    // Per cycle: rst_n high through the cycle; a reset pulse in it (rst_n high at its end edge).
     local bit          rst_log             [$];
+    local bit          pulse_log           [$];
     local bit          registered_log      [$];
     local bit          valid_log           [$];
     local bit          flush_log           [$];
@@ -522,6 +573,7 @@ package tb_opah_trapezoid_pkg;
       dropped = 0;
       cut = 0;
       in_reset = 0;
+      reset_pulses = 0;
       latency_count = 0;
       latency_min = 0;
       latency_max = 0;
@@ -624,7 +676,8 @@ package tb_opah_trapezoid_pkg;
       return 1'b0;
     endfunction
 
-    // pins as sampled just before the edge that ends the cycle (rst_n is its level at that edge).
+    // pins as sampled just before the edge that ends the cycle (rst_n is its level at that edge,
+    // rst_pulse whether it fell and rose again since the last edge).
     function automatic void observe(int unsigned cycle, pin_vector_t pins);
       bit          registered;
       bit          event_expected;
@@ -638,9 +691,14 @@ package tb_opah_trapezoid_pkg;
       output_t     trap_output;
 
       // The specification's release: the inputs of a cycle are registered when rst_n was high at
-      // the two edges before it and at the edge that ends it; the first such cycle is r+1.
-      rst_log.push_back(pins.rst_n[0]);
-      registered = cycle >= 2 && rst_log[cycle] && rst_log[cycle-1] && rst_log[cycle-2];
+      // the two edges before it and at the edge that ends it; the first such cycle is r+1. A reset
+      // pulse resets at once: the cycles of and after it are not registered, though rst_n is high
+      // at the edge that ends it, which is the first of the release's two.
+      rst_log.push_back(pins.rst_n[0] && !pins.rst_pulse[0]);
+      pulse_log.push_back(pins.rst_pulse[0]);
+      if (pins.rst_pulse[0]) reset_pulses++;
+      registered = cycle >= 2 && rst_log[cycle] && rst_log[cycle-1]
+          && (rst_log[cycle-2] || pulse_log[cycle-2]);
       registered_log.push_back(registered);
       valid_log.push_back(pins.in_valid[0]);
       flush_log.push_back(pins.flush[0]);
@@ -712,12 +770,12 @@ package tb_opah_trapezoid_pkg;
         error(cycle, $sformatf("the sample of cycle %0d never came out", sample.cycle));
       end
 
-      // The pins of the cycle before, judged now: they act only if rst_n stayed high at the
-      // edge that ends this cycle, as the specification's s1 slot is cleared by a reset in the
-      // cycle after its pins.
-      if (cycle >= 1 && registered_log[cycle-1]) judge(cycle - 1, previous_pins, pins.rst_n[0]);
+      // The pins of the cycle before, judged now: they act only if rst_n stayed high through
+      // this cycle, as the specification's s1 slot is cleared by a reset in the cycle after its
+      // pins.
+      if (cycle >= 1 && registered_log[cycle-1]) judge(cycle - 1, previous_pins, rst_log[cycle]);
       // A reset clears every sample in flight.
-      if (!pins.rst_n[0]) begin
+      if (!rst_log[cycle]) begin
         cut += in_flight.size();
         in_flight.delete();
         epoch_open = 1'b0;

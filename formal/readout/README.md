@@ -16,7 +16,13 @@ every cycle**, `rst_n` included (reset in the middle of a run is allowed): the s
 condition on the inputs, so the environment is not constrained at all. The first proof step is
 forced into reset; the design's own flops start unconstrained, so the base case shows that reset
 clears them; asynchronous resets are modelled by sby's `async2sync` (a reset takes effect in the
-cycle it is low). Each harness keeps its own record of what the specification says the block holds,
+cycle it is low). A proof step has one value of `rst_n` for the whole clock, so a low `rst_n` is
+also low at the edge that ends its cycle: a pulse of `rst_n` that falls and rises between two
+edges, which the specification allows, cannot be expressed here. The harness assertions that read
+`rst_n` (out_hold's hold, idle and quiet rules; word_count's counter and its gates; the records of
+write_pointer and desc_fifo, cleared by `rst_n`) are exact for that model, where every reset is
+seen at an edge. Such a pulse is run by the top bench (case `reset_pulse`) with every checker
+bound. Each harness keeps its own record of what the specification says the block holds,
 built from the pins and the specification's rules, and asserts one expression per assertion
 (immediate assertions, no `|->` or `##`).
 
@@ -164,7 +170,7 @@ Two more faults are equivalent: with them in place the properties still hold, ab
 |---|---|---|---|
 | write pointer never enters an unread event | write_pointer | `a_wp_never_enters_unread`, `a_no_write_when_full`, `a_lost_only_when_full`, `a_wp_counts_writes`, `a_ram_write_on_odd`, `a_ram_write_address` in tests/readout/checkers/opah_readout_writer_checker.sv | The checker takes each event's start from the design (the writer's history start at the open, the window tracker's pushed start) and checks only that it is at most PRE behind W; the proof computes S = n - min(PRE, history) itself and checks the pushed start and length against it. So a start later than the specification's (fault W7) passes the checker's bookkeeping, by reading it (not run); the top bench's comparison with the model would see the event's samples. The checker bounds used = W - a of the oldest event only; the proof checks every write against every unread event's extent. The proof also checks the accept rule; the checker does not. Both release on the pins' last word taken. |
 | FIFO never overflows or underflows | desc_fifo | `a_fifo_no_overflow`, `a_fifo_no_underflow`, `a_fifo_count_range`, `a_fifo_count_tracks`, `a_fifo_flush_empties`, `a_fifo_head_order` in tests/readout/checkers/opah_readout_desc_fifo_checker.sv | The same implications, range and head order. The checker's shadow count refuses a push into a full shadow as the FIFO does, so only `a_fifo_no_overflow` sees an overflow there; the proof's count follows the raw requests. The proof also forbids a push or a pop in a flush clock (a header issued in a flush clock passes `a_fifo_flush_empties`; the sequencer checker's `a_issue_header` forbids it) and checks that the FIFO's flush is the pin of the clock before. |
-| out_valid, out_data and out_last hold until taken | out_hold | `a_out_hold_until_taken`, `a_out_hold_while_idle`, `a_outputs_quiet_in_reset` in tests/readout/checkers/opah_readout_checker.sv | The same hold rule. The checker's idle rule applies from the second cycle out of reset, the proof's whenever rst_n is high (the pins are 0 and stable before that); the checker's quiet rule covers every output pin, the proof's only the stream pins. |
+| out_valid, out_data and out_last hold until taken | out_hold | `a_out_hold_until_taken`, `a_out_hold_while_idle`, `a_outputs_quiet_in_reset` in tests/readout/checkers/opah_readout_checker.sv | The same hold rule. The checker's hold rule is disabled by the block's synchronized reset as well as by `rst_n`, for a pulse of `rst_n` between two edges that clears the stream with `rst_n` high at both (not expressible in the proof, see above). The checker's idle rule applies from the second cycle out of reset, the proof's whenever rst_n is high (the pins are 0 and stable before that); the checker's quiet rule covers every output pin, the proof's only the stream pins. |
 | every event exactly the words its header announces | word_count | `a_event_word_count`, `a_header_marker` in tests/readout/checkers/opah_readout_checker.sv | The same counter and rule. The checker's counter restarts with the block's synchronized reset, the proof's with the rst_n pin; the two agree because no word is taken while the synchronizer holds the block in reset (lemma `l_reset` in word_count). |
 
 ## Limits of these proofs

@@ -12,7 +12,13 @@ every cover statement of its harness is reached within its depth. The design is 
 unit, keeps its own history registers and model, and asserts one expression per clock (immediate
 assertions). Its first proof step is forced into reset; the design's flops start unconstrained, so
 the base case shows that reset clears them. Asynchronous resets are modelled by `async2sync` (a
-reset acts in the cycle rst_n is low). At every size used here both delay lines are flop arrays
+reset acts in the cycle rst_n is low). A proof step has one value of rst_n for the whole clock, so
+a low rst_n is also low at the edge that ends its cycle: a pulse of rst_n that falls and rises
+between two edges, which the specification allows, cannot be expressed here. The harness
+assertions that read rst_n (latency's and energy's rst_n history, registered cycles and gates;
+delay_pointer's and scale's gates and records) are exact for that model, where every reset is
+seen at an edge; such a pulse is run by the top bench (case `reset_pulse`) with every checker
+bound. At every size used here both delay lines are flop arrays
 (`opah_ram_flop_array`, 4,096 bits or fewer): no macro model is read.
 
 Parameter sets: "reduced" is the Makefile's `trapezoid_REDUCED` (DATA_W 8, RISE_MAX 8, FLAT_MAX 8,
@@ -73,7 +79,7 @@ in 300 s (depth 16 reached).
 
 | proof assertion | SVA twin | difference |
 |---|---|---|
-| latency: a_trap_latency | opah_trapezoid_checker.sv a_trap_latency | none: the same pin formula |
+| latency: a_trap_latency | opah_trapezoid_checker.sv a_trap_latency | the same pin formula; the checker's rst_n history (and its record of registered cycles, which the sticky flags and the capture read) is also cleared by a fall of rst_n, for a pulse between two edges that the proof cannot express |
 | latency: a_outputs_quiet_in_reset | a_outputs_quiet_in_reset | none: 0 while rst_n is low in any of the last four cycles |
 | latency: a_energy_with_trap | a_energy_with_trap | none |
 | latency: a_trap_holds, a_energy_holds | a_trap_holds, a_energy_holds | the checker skips the first cycle with rst_n high after a low; the proof checks it too |

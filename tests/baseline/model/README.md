@@ -32,9 +32,10 @@ raises); the ring table at N = 2 (write at odd, read at even admissions, the lea
 source, admissions back to back and with gaps); the trigger table (G = 2, H = 2), the self-gating
 table (G = 1, H = 1, N = 1, T = 10), the N = 0 and 2^N-th admission tables, the flush table (G' = 0
 and 2), the reset table (capture of r+1, clamp visible in r+3, first output in r+4+G, a flush at
-r+1, a reset mid-stream), the status rule (clear two cycles before the set edge, in it, after it; a
-clamp with a clear in its own clock); and 40 random sessions (resets, flushes, gaps, triggers, out-
-of-range settings) against the reading. The widths, rounding, window and 8 of the random sessions
+r+1, a reset mid-stream, a reset pulse between two edges with the window full and a hold running),
+the status rule (clear two cycles before the set edge, in it, after it; a clamp with a clear in its
+own clock); and 40 random sessions (resets, flushes, gaps, triggers, out-of-range settings) against
+the reading. The widths, rounding, window and 8 of the random sessions
 also run at the smallest legal set, DATA_W 4, AVG_LOG2_MAX 1 (N = 0 and 1 only, x' from the history
 registers). The N = 0 and 2^N-th admission tables are played with T = 2^D - 1, as their captions
 state.
@@ -56,7 +57,11 @@ state.
 - `Block(params).step(pins) -> outputs`: `pins` a dict of input port names (missing ones 0,
   `rst_n` 1; `in_data` signed or as two's complement), the result a dict of the output port names
   as they are in that cycle (flop outputs after the edge that starts it; reset values while
-  `rst_n` is low). After each step `block.events` tells what the clock did: the capture (working
+  `rst_n` is low). A line may also carry `rst_n_pulse` 1 (`RESET_PULSE`, not a pin; only with
+  `rst_n` 0): rst_n low only between the two edges of that cycle, a pulse no rising edge sees;
+  the cycle shows the reset values and rst_n is high at the edge that ends it, so the pins of the
+  second cycle after it are the first registered (the specification's Reset, r the edge after
+  the pulse). After each step `block.events` tells what the clock did: the capture (working
   set, clamp), the output registered at the edge (pins cycle, G, x, b, full), the admission (index,
   leaving sample, its source), the withdraw (trigger or self-gate, with or without a sample, in a
   hold), the s1 slot's admit mark and hold, the line's samples cleared, the samples dropped by a
@@ -86,7 +91,11 @@ sat_sticky config_error
 The first 10 are driven just after the rising edge that starts the cycle (setting pins at
 AVG_PIN_W, DATA_W, HOLD_PIN_W and GUARD_PIN_W bits); the last 10 are the expected outputs in that
 cycle, sampled just before the next rising edge. Every output is expected in every cycle (out_data
-and out_sat hold while out_valid is low). Clocks without a sample carry a stray `in_data` value.
+and out_sat hold while out_valid is low). Clocks without a sample carry a stray `in_data` value. A
+cycle that the summary's `rst_pulses` lists has `rst_n` 0 and is a reset pulse inside the cycle:
+the bench keeps `rst_n` high at the edges, drives it low 2 ns after the falling clock edge and high
+again 10 ns later (`tb_vector_pkg::ResetPulseDelay`, `ResetPulseWidth`), checks every output 0
+while it is low, and tells its meter.
 
 `<case>.ref` (drift cases only): the header comments, then one line per output sample in order
 (one per out_valid cycle of the `.vec`): the injected true baseline at the cycle that sample was
@@ -109,6 +118,7 @@ header and in `summary.txt` of the folder:
 | triggers, trig_in_gap, self_gates, retriggers | registered triggers (not in a flush clock), those without a sample, self-gating samples, withdraws while the hold was running |
 | held, withdrawn, out_trig | output samples held by the hold; output samples withdrawn (not held) by a later trigger or self-gate or their own; out_trig clocks |
 | dropped, discarded, cut, in_reset | samples in flight at a flush; samples in a flush clock; registered but cut by a reset or the end of the pins; not registered (reset and release clocks) |
+| rst_pulses | the cycles (0-based clock lines of the `.vec`) whose `rst_n` low is a pulse inside the cycle, comma-separated, or none; each lies between two cycles with `rst_n` high |
 | max_baseline_dev, dev_samples | drift cases: the largest abs(baseline_value - ref) / 2^A in LSB (four decimals) over the restored output samples, and their count; `none` and 0 in the other cases |
 
 ## Cases
@@ -122,10 +132,11 @@ case's seeded generator.
 
 `const_noise`, `drift_ramp`, `drift_sine`, `pulses_trig`, `pulses_selfgate` (with the threshold's
 edge: abs(x - b) = T admitted, T + 1 gated), `withdraw`, `n_zero` (N = 0 and 1), `n_max`,
-`full_scale`, `valid_gaps`, `flush_mid`, `reset_mid`, `settings`, `status_race`, `random`: each
+`full_scale`, `valid_gaps`, `flush_mid`, `reset_mid`, `reset_pulse`, `settings`, `status_race`,
+`random`: each
 file's docstring says what it drives; most have a `check` of their own on the record.
 
-Last run (`make test-baseline-model`): 15 cases, 39,329 cycles at the default set and 10,508 at
+Last run (`make test-baseline-model`): 16 cases, 39,589 cycles at the default set and 10,707 at
 the reduced set, about 7 s; out_valid G + 3 clocks after in_valid in every output; the largest
 deviation of baseline_value from the true baseline 33.3564 LSB (drift_ramp) and 182.1064 LSB
 (drift_sine) at the default set, 0.6250 and 0.7500 LSB at the reduced set. The default figures

@@ -28,7 +28,11 @@ most the specification's 0.05 sample. `make cfd-vectors` writes the vectors only
 - `Block(params).step(pins) -> outputs`: `pins` a dict of input port names (missing ones 0,
   `rst_n` 1; `in_data` and `arm_threshold` signed or as two's complement), the result a dict of
   the output port names as they are in that cycle (flop outputs after the edge that starts it;
-  reset values while `rst_n` is low). After each step `block.events` tells what the clock did:
+  reset values while `rst_n` is low). A line may also carry `rst_n_pulse` 1 (`RESET_PULSE`, not
+  a pin; only with `rst_n` 0): rst_n low only between the two edges of that cycle, a pulse no
+  rising edge sees; the cycle shows the reset values and rst_n is high at the edge that ends it,
+  so the pins of the second cycle after it are the first registered (the specification's Reset,
+  r the edge after the pulse). After each step `block.events` tells what the clock did:
   the sample judged in s2 (its pins cycle, x', x'(n-D), c(n), state and window count before), an
   arming, a crossing (a = c(n-1), c(n), the coarse stamp chosen, the gap flag), a miss, the state
   a flush slot found, a flushed sample, a capture with its clamp.
@@ -53,7 +57,11 @@ cfd_trig time_valid time_coarse time_fine time_gap cfd_missed missed_count confi
 ```
 
 The first 12 are driven just after the rising edge that starts the cycle; the last 8 are the
-expected outputs in that cycle, sampled just before the next rising edge. `time_coarse`,
+expected outputs in that cycle, sampled just before the next rising edge. A cycle that the
+summary's `rst_pulses` lists has `rst_n` 0 and is a reset pulse inside the cycle: the bench keeps
+`rst_n` high at the edges, drives it low 2 ns after the falling clock edge and high again 10 ns
+later (`tb_vector_pkg::ResetPulseDelay`, `ResetPulseWidth`), checks every output 0 while it is
+low, and tells its meter. `time_coarse`,
 `time_fine` and `time_gap` are expected in every cycle (they hold the last event while
 `time_valid` is low). Clocks without a sample carry a stray `in_data` value.
 
@@ -82,6 +90,7 @@ and in `summary.txt` of the folder:
 | crossings_zero, crossings_gap | crossings with c(n) = 0 (time_coarse names n), with a gap between n-1 and n |
 | trigs, events, events_lost | cfd_trig pulses and time events on the pins, cfd_trig without its event (a reset cut it) |
 | closest | the smallest distance in clocks between two crossing samples |
+| rst_pulses | the cycles (0-based clock lines of the `.vec`) whose `rst_n` low is a pulse inside the cycle, comma-separated, or none; each lies between two cycles with `rst_n` high |
 | missed_count_max, config_error_rises | the largest missed_count seen, rising edges of config_error |
 | trig_latency, time_latency | crossing sample on the pins to cfd_trig, cfd_trig to time_valid, from the model's pins (min..max; none without an event) |
 | fine_err_max | the largest \|time_fine - float64 interpolation\| in LSB over the case's events |
@@ -95,7 +104,7 @@ give 2 and 1 at 8 bits), hand-made levels so that 1000 is min(1000, 2^(DATA_W-1)
 window 16 becomes min(16, WINDOW_MAX). The walk target is the specification's for DATA_W 16 and
 is checked at the default parameters only; the reduced set's walk is printed.
 
-Last run (`make test-cfd-model`): 17 cases, 75,052 cycles at the default set and 73,737 at the
+Last run (`make test-cfd-model`): 18 cases, 75,534 cycles at the default set and 74,168 at the
 reduced set; cfd_trig latency 3, time latency 10 and 4; the largest fine-time error 0.9987 and
 0.9957 LSB; the walk 0.00029 sample in both polarities at the default set (0.029 at the reduced
 set, printed only); the sample-level walk study of `check_model.py` (256 phases, one set) 0.00007

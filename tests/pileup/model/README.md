@@ -30,7 +30,11 @@ model's `REDUCED`), the case list in `PILEUP_VECTOR_CASES`.
   `REDUCED`; `pin_widths(params)` gives the vector fields and their widths.
 - `Block(params).step(pins) -> outputs`: `pins` a dict of input port names (missing ones 0,
   `rst_n` 1), the result a dict of the output port names as they are in that cycle (flop outputs
-  after the edge that starts it; reset values while `rst_n` is low). After each step
+  after the edge that starts it; reset values while `rst_n` is low). A line may also carry
+  `rst_n_pulse` 1 (`RESET_PULSE`, not a pin; only with `rst_n` 0): rst_n low only between the two
+  edges of that cycle, a pulse no rising edge sees; the cycle shows the reset values and rst_n is
+  high at the edge that ends it, so the pins of the second cycle after it are the first
+  registered (the specification's Reset, r the edge after the pulse). After each step
   `block.events` tells what the clock did: the record inspected in s2 (its pins clock, trig, pre,
   dead, the age and hold-off before), the record read with its post flag, a restart (its pins
   clock, POST, stamp), a decision (the trigger's pins clock, pre, post, dead, stamp), a masked
@@ -58,7 +62,11 @@ accepted_count pileup_count vetoed_count config_error
 ```
 
 The first 10 are driven just after the rising edge that starts the cycle; the last 11 are the
-expected outputs in that cycle, sampled just before the next rising edge. The decision flags and
+expected outputs in that cycle, sampled just before the next rising edge. A cycle that the
+summary's `rst_pulses` lists has `rst_n` 0 and is a reset pulse inside the cycle: the bench keeps
+`rst_n` high at the edges, drives it low 2 ns after the falling clock edge and high again 10 ns
+later (`tb_vector_pkg::ResetPulseDelay`, `ResetPulseWidth`), checks every output 0 while it is
+low, and tells its meter. The decision flags and
 stamp are expected in every cycle (they hold the last decision while `decision_valid` is low).
 Every case starts in reset and ends with every trigger decided or dropped (the generator fails a
 case that leaves one pending).
@@ -89,6 +97,7 @@ and the generator's total.
 | pileup_pre_only, pileup_post_only | piled-up decisions by their pre window alone, by their post window alone |
 | restarts, config_error_rises, saturated | segments (reset releases and flush clocks), rising edges of config_error, the counters that reach all ones |
 | covers | cover points the case reaches |
+| rst_pulses | the cycles (0-based clock lines of the `.vec`) whose `rst_n` low is a pulse inside the cycle, comma-separated, or none; each lies between two cycles with `rst_n` high |
 | p, pre_window, post_window | Poisson cases: the trigger probability per clock, the windows |
 | accepted_fraction_theory | Poisson cases: (1 - p)^(PRE + POST), the probability that no other trigger lies in a trigger's windows |
 | accepted_fraction_live | Poisson cases: accepted / (accepted + pileup), the figure that compares with the theory (the vetoed share is out of it) |
@@ -102,8 +111,8 @@ HOLDOFF_MAX = 15, COUNT_W = 6, TIME_W = 48); the Poisson cases use PRE 4, POST 6
 pins at both. `saturation` drives every counter to all ones at the reduced COUNT_W only; at
 COUNT_W = 32 the `sat_*` cover points cannot be reached, so they come from the reduced vectors.
 
-Last run (`make test-pileup-model`): 20 cases, 66,523 cycles at the default set and 29,512 at
-the reduced set, 16,376 and 4,970 decisions, each POST + 4 after its trigger; the model checks
+Last run (`make test-pileup-model`): 21 cases, 67,073 cycles at the default set and 30,062 at
+the reduced set, 16,438 and 5,032 decisions, each POST + 4 after its trigger; the model checks
 also play 6 random sessions of 3,000 clocks per set. Accepted fractions (identical at both
 sets), of the live triggers against (1 - p)^(PRE + POST): poisson_low (p 0.02) 0.7987 against
 0.8171, poisson_mid (p 0.1) 0.3249 against 0.3487, poisson_high (p 0.3) 0.0297 against 0.0282.

@@ -22,7 +22,10 @@ parameter sets (each case is checked against the sample-level reading while it i
   `setting_w`, `addr_w`, `count_max`, `words_per_event(L)`; `DEFAULT` and `REDUCED`.
 - `Block(params).step(pins) -> outputs`: `pins` a dict of input port names (missing ones 0,
   `rst_n` 1), the result a dict of the output port names as they are in that cycle (flop outputs
-  after the edge that starts it; reset values while `rst_n` is low). After each step
+  after the edge that starts it; reset values while `rst_n` is low). `rst_pulse` is no port: 1 in
+  a cycle with `rst_n` 0 makes that low a pulse between the cycle's falling clock edge and the
+  next rising edge, so that `rst_n` is high at every rising edge: the block is cleared at once
+  and the synchronizer's release counts from the edge that ends the cycle. After each step
   `block.events` tells what the clock did (sample written or lost, trigger dropped, event opened,
   closed, header issued, word taken, event released, settings captured).
 - `header_word`, `stamp_words`, `sample_words`, `event_words`, `decode_stream`: the stream format.
@@ -33,16 +36,19 @@ parameter sets (each case is checked against the sample-level reading while it i
 ## Vector format
 
 One file per case, `<case>.vec`. Lines starting with `#` are comments: the generator and case,
-the parameters, the case's SUMMARY line, the field names. Each other line is one clock cycle: 18
+the parameters, the case's SUMMARY line, the field names. Each other line is one clock cycle: 19
 hexadecimal fields separated by one space, each as wide as its port (`in_data` two's complement
-in DATA_W bits):
+in DATA_W bits, `rst_pulse` one bit):
 
 ```
-rst_n in_valid in_data in_trig flush status_clear time_clear window_pre window_post out_ready
+rst_n rst_pulse in_valid in_data in_trig flush status_clear time_clear window_pre window_post
+out_ready
 out_valid out_data out_last overflow config_error trig_orphan events_stored events_dropped
 ```
 
-The first 10 are driven just after the rising edge that starts the cycle; the last 8 are the
+The first 11 are driven just after the rising edge that starts the cycle (a low `rst_n` falls in
+the middle of its cycle; with `rst_pulse` it falls 2 ns after the falling clock edge and rises
+10 ns later, 8 ns before the next rising edge); the last 8 are the
 expected outputs in that cycle, sampled just before the next rising edge. `out_data` and
 `out_last` are expected in every cycle (they hold the last word taken while `out_valid` is low).
 Clocks without a sample carry a stray `in_data` value.

@@ -28,7 +28,8 @@ cycle model and wrapping at S_W - 1 bits; p, d and a at their bounds; long rando
 exact at the true widths and exact modulo 2^W with narrowed accumulators; the scale against exact
 rational rounding at every shift, the half-LSB boundaries, SHIFT_MAX and the safe shift; the Flat
 top section in float64; the delay line, peak capture, valid gap, flush, reset and status tables;
-random sessions with flushes, resets and out-of-range settings.
+random sessions with flushes, resets and out-of-range settings; the reset table also for a pulse
+of rst_n between two edges.
 
 ## Model interface
 
@@ -46,7 +47,11 @@ random sessions with flushes, resets and out-of-range settings.
   `PeakCapture.step(trig, peak_delay, tag) -> None or (pileup, trigger tag)`.
 - `Block(params).step(pins) -> outputs`: `pins` a dict of input port names (missing ones 0,
   `rst_n` and `rise` 1), the result a dict of the output port names as they are in that cycle
-  (flop outputs after the edge that starts it; reset values while `rst_n` is low). After each step
+  (flop outputs after the edge that starts it; reset values while `rst_n` is low). `rst_pulse` is
+  no port: 1 in a cycle with `rst_n` 0 makes that low a pulse between the cycle's falling clock
+  edge and the next rising edge, so that `rst_n` is high at every rising edge: the block is
+  cleared at once and the synchronizer's release counts from the edge that ends the cycle. After
+  each step
   `block.events` tells what the clock did: settings captured, sample written (capture number,
   index, pins cycle), sample discarded by a flush, samples dropped in flight, trapezoid output
   (with its S word), energy event (trigger and energy sample), orphan, both delay lines' partner,
@@ -62,19 +67,21 @@ random sessions with flushes, resets and out-of-range settings.
 ## Vector format
 
 One file per case, `<case>.vec`. Lines starting with `#` are comments: the generator and case,
-the parameters, the case's SUMMARY line, the field names. Each other line is one clock cycle: 21
+the parameters, the case's SUMMARY line, the field names. Each other line is one clock cycle: 22
 hexadecimal fields separated by one space, each as wide as its port (signed fields two's
-complement at their port width):
+complement at their port width, `rst_pulse` one bit):
 
 ```
-rst_n in_valid in_data in_trig flush status_clear rise flat decay trap_shift energy_shift
-peak_delay
+rst_n rst_pulse in_valid in_data in_trig flush status_clear rise flat decay trap_shift
+energy_shift peak_delay
 trap_valid trap_data trap_sat energy_valid energy energy_sat energy_pileup config_error
 trig_orphan
 ```
 
-The first 12 are driven just after the rising edge that starts the cycle (setting pins at
-RISE_PIN_W, FLAT_PIN_W, DECAY_W, SHIFT_PIN_W and PEAK_PIN_W bits); the last 9 are the expected
+The first 13 are driven just after the rising edge that starts the cycle (setting pins at
+RISE_PIN_W, FLAT_PIN_W, DECAY_W, SHIFT_PIN_W and PEAK_PIN_W bits; a low `rst_n` falls in the
+middle of its cycle, with `rst_pulse` 2 ns after the falling clock edge, rising 10 ns later, 8 ns
+before the next rising edge); the last 9 are the expected
 outputs in that cycle, sampled just before the next rising edge. Every output is expected in
 every cycle (the held ones hold). Clocks without a sample carry a stray `in_data` value.
 
@@ -105,8 +112,8 @@ clock lines of the `.vec`, from 0.
 | flat_span, flat_dev, tail, flat_pulses | cases with marked pulses, M matched: largest flat-top span (max - min over the m + 1 flat-top samples), largest deviation from the amplitude (exact-match pulses), largest abs(trap_data) after the trapezoid up to the next pulse, pulses measured |
 | tail_mismatched, mismatched_pulses | cases with M mismatched: largest abs(trap_data) after the trapezoid, pulses |
 
-Last run (`make test-trapezoid-model`): 16 cases at both sets, 37,843 clocks at the default set
-and 14,366 reduced, about 10 s; trapezoid latency 4 and energy pipeline 4 in every output and
+Last run (`make test-trapezoid-model`): 17 cases at both sets, 38,406 clocks at the default set
+and 14,659 reduced; trapezoid latency 4 and energy pipeline 4 in every output and
 event; largest error to the float64 reference 0.5000 LSB for the trapezoid and the energy
 (target 1 LSB); exp_matched flat-top span 0, deviation from A 0 and tail 0 LSB at both sets
 (target 1 LSB); the mismatched tail visible (largest 9,508 LSB default, 24 reduced).
