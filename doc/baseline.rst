@@ -524,7 +524,7 @@ RAM's contents are not reset (the flop array clears its flops, the macro does no
 above keeps old words from reaching S.
 
 ====== ====================================================================================
-cycle  what (rst_n high at edges r and r+1 and after)
+cycle  what (rst_n rises between edges r-1 and r and stays high)
 ====== ====================================================================================
 <= r   every output 0
 r+1    flops out of reset after edge r+1; every output still 0; the pins of this cycle are the
@@ -710,6 +710,9 @@ Top-level cases (``tests/baseline/cases``, fixed seeds; BASELINE_VECTOR_CASES):
 * valid_gaps: random in_valid patterns, long gaps, gaps inside holds and in the line;
 * flush_mid and reset_mid: flush and reset mid-stream, with the window full and filling, with
   samples in the line, flush held several clocks, flush in the cycle after reset;
+* reset_pulse: ``rst_n`` low for 10 ns inside one cycle, high at every rising edge, with the
+  window full and a hold running: every output 0 at once, release two edges after ``rst_n`` rose,
+  every checker silent;
 * settings: every setting out of range (each pin at max + 1 and all ones), N changed by a flush,
   G and H at 0 and their maximum, T at 0 and all ones; config_error;
 * status_race: status_clear in the cycle that lands a saturation and a clamp, and one before;

@@ -548,7 +548,7 @@ pattern of in_valid.
 The s2 clock holds the block's longest path: the polarity negation, the delay tap multiplexer,
 the Booth select, about four carry-save levels, a C_W-bit adder and the crossing test on c(n),
 into the state and ``cfd_trig`` flops; each divider stage is one REM_W-bit adder. Both fit the
-40 ns clock with a wide margin (the shaper closes a 57-bit sum with two multiplies in one clock).
+40 ns clock with a wide margin (the shaper closes a 62-bit sum with two multiplies in one clock).
 
 Slot between units (packed struct; ``opah_cfd_pkg`` holds its default-width form):
 
@@ -598,7 +598,7 @@ flight and their time events are lost (the only way a ``cfd_trig`` can lack its 
 every output is 0 within the clock.
 
 ====== ====================================================================================
-cycle  what (rst_n high at edges r and r+1 and after)
+cycle  what (rst_n rises between edges r-1 and r and stays high)
 ====== ====================================================================================
 <= r   every output 0; T = 0
 r+1    flops out of reset after edge r+1; every output still 0; T(r+1) = 0; the pins of this
@@ -842,6 +842,9 @@ Top-level cases (``tests/cfd/cases``, fixed seeds):
 * noise only, below the threshold: no event;
 * valid gaps: random in_valid patterns, gaps between n-1 and n (time_gap), long gaps while armed;
 * flush and reset mid-stream: while ARMED, with divisions in flight, flush held high;
+* reset_pulse: ``rst_n`` low for 10 ns inside one cycle, high at every rising edge, with
+  divisions in flight and with the window armed: every output 0 at once, release two edges after
+  ``rst_n`` rose, every checker silent;
 * time_clear while running, between n-1 and n and with events in flight;
 * settings out of range: D = 0 and above DELAY_MAX, W = 0 and above WINDOW_MAX, f = 0, thr at
   both range ends, hyst at all ones; pins changed between captures;

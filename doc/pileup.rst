@@ -469,7 +469,7 @@ line's read side, the hold-off, the pending decisions (dropped, counted nowhere)
 config_error; every output is 0 within the clock.
 
 ====== ====================================================================================
-cycle  what (rst_n high at edges r and r+1 and after)
+cycle  what (rst_n rises between edges r-1 and r and stays high)
 ====== ====================================================================================
 <= r   every output 0; T = 0
 r+1    flops out of reset after edge r+1; every output still 0; T(r+1) = 0; the pins of this
@@ -697,6 +697,9 @@ clear_race          counters_clear on clocks with a decision landing, with dead 
 flush_mid           flush with triggers pending at every distance around POST, during a hold-off,
                     held high, new settings at the flush (POST up and down, to and from 0)
 reset_mid           reset with decisions pending, during a hold-off, repeated
+reset_pulse         ``rst_n`` low for 10 ns inside one cycle, high at every rising edge, with
+                    triggers pending at distances 1 to POST + 4, during a hold-off and with a
+                    counters_clear in flight: every output 0 at once, release two edges later
 time_clear          time_clear between triggers and their decisions, held high, on a trigger clock
 settings_range      pins above the maxima (clamp, config_error), changed between captures
 poisson_low         random Poisson trains (a trigger with probability p each clock, fixed seed),

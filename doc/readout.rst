@@ -511,7 +511,7 @@ implementation clears its flops, the macro does not); nothing reads a word befor
 written since reset.
 
 ====== ====================================================================================
-cycle  what (rst_n high at edges r and r+1 and after)
+cycle  what (rst_n rises between edges r-1 and r and stays high)
 ====== ====================================================================================
 <= r   every output 0; T = 0
 r+1    flops out of reset after edge r+1; every output still 0; T(r+1) = 0; the pins of this
@@ -667,6 +667,9 @@ retriggers up to MAX_EVENT; triggers closer than PRE after a previous event (sha
 trigger in the first samples after reset; out_ready random, toggling every clock, and held low
 longer than the buffer lasts (events dropped whole, counted exactly, then full recovery); a full
 descriptor FIFO; flush while an event is read and while one is open; reset mid-stream;
+reset_pulse: ``rst_n`` low for 10 ns inside one cycle, high at every rising edge, with a word
+waiting on the stream, an event part-read and one open (every output 0 at once, release two edges
+after ``rst_n`` rose, every checker silent);
 out-of-range settings; orphan triggers; status_clear racing each event; random cases; one long
 random stream without reset (2^16 clocks at the default set: several hundred events of random
 PRE, POST and length, two stalls that fill the FIFO and the ring, counters well past 2^5, every

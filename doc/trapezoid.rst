@@ -596,7 +596,7 @@ the pipeline, the capture, the sticky flags and every output pin. The RAM conten
 written before from reaching the filter.
 
 ====== ====================================================================================
-cycle  what (rst_n high at edges r and r+1 and after)
+cycle  what (rst_n rises between edges r-1 and r and stays high)
 ====== ====================================================================================
 <= r   every output 0
 r+1    flops out of reset after edge r+1; every output still 0; the pins of this cycle are the
@@ -808,6 +808,9 @@ Top-level cases (``tests/trapezoid/cases``, fixed seeds):
 * valid_gaps: random valid patterns and long gaps, during pulses and pending captures;
 * flush_mid and reset_mid: flush and reset mid-pulse, during a pending capture, with the energy
   sample in flight, flush held for several clocks, flush with an orphan trigger;
+* reset_pulse: ``rst_n`` low for 10 ns inside one cycle, high at every rising edge, with a
+  capture pending and the energy sample in flight: every output 0 at once, release two edges
+  after ``rst_n`` rose, every checker silent;
 * settings: each setting out of range (rise 0, RISE_MAX + 1, all ones; the others above their
   maximum), decay at 0, 1 and all ones, config_error, status_clear racing it;
 * saturation: small shifts, trap_sat and energy_sat at both ends;
