@@ -19,7 +19,7 @@ module opah_output_stage #(
 
   localparam int SAMPLE_W = DATA_W + GUARD_W;
   // Half an output LSB in the internal format.
-  // A one-bit pattern, not a cast of the int 1: slang calls that cast useless where SAMPLE_W is 32.
+  // Written as a one-bit pattern, not a cast of 1, so it stays legal when SAMPLE_W is 32.
   localparam logic signed [SAMPLE_W-1:0] OUTPUT_ROUND_HALF =
       {{(SAMPLE_W - 1) {1'b0}}, 1'b1} <<< (GUARD_W - 1);
 

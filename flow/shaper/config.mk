@@ -17,16 +17,16 @@ export SDC_FILE = $(OPAH_FLOW_DIR)/constraint.sdc
 export SYNTH_HIERARCHICAL = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 60000
 
-# Floorplan for some tens of thousands of cells: the synthesized cell area, about 0.37 mm^2
-# (flow/shaper/README.md), at about a third of a 1,080 x 1,080 um core, with one empty site
+# Floorplan for some tens of thousands of cells: the synthesized cell area, about 0.42 mm^2
+# (flow/shaper/README.md), at about a third of a 1,160 x 1,160 um core, with one empty site
 # padded on each side of every cell in global and detailed placement. At 43 % utilization,
 # no padding and PLACE_DENSITY 0.55 the global route had no overflow, but detailed routing
 # started with 43,757 met1 shorts where the compressor trees' pins crowd the lowest layer; the
 # padding leaves room to reach every pin, and the density target stays a little above the
 # padded utilization (about 42 %) so the cells spread evenly. The core sits 10 um inside the die
 # on every side, room for the pins.
-export DIE_AREA = 0 0 1100 1100
-export CORE_AREA = 10 10 1090 1090
+export DIE_AREA = 0 0 1180 1180
+export CORE_AREA = 10 10 1170 1170
 export PLACE_DENSITY = 0.50
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1

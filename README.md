@@ -81,10 +81,10 @@ the figure was written here.
 |---|---|---|---|
 | throughput | one sample per clock | 3000 outputs in 3000 cycles, 1.000 samples/clock | `make test` (`test-top`, throughput case) |
 | latency adc_valid to out_valid and to trig_pulse | no more than 6 clocks | 5 clocks for every sample of every case (the specification's fixed 5) | `make test` (`test-top`) |
-| accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.515 LSB largest (tone case) | `make test` (`test-top`, `tests/shaper/top/accuracy.py`) |
-| timing at 25 MHz | no negative setup or hold slack at the slow and fast corners | after routing and extraction: setup +9.54 ns (slow), hold +0.214 ns (fast); every net routed, 0 DRC violations | `make pnr-shaper` (2026-12-19) |
+| accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.646 LSB largest over six filters (`rc6_tau5us`; `butterworth_50k_dc` 0.549, `tone_butterworth_20k` 0.525); guaranteed by the specification's error budget where its bound 0.5 + E is at most 2 LSB (all six cases, the largest bound 1.43 LSB) | `make test` (`test-top`, `tests/shaper/top/accuracy.py`) |
+| timing at 25 MHz | no negative setup or hold slack at the slow and fast corners | after routing and extraction with the kit's nominal rules, `-max` and `-min` delays on every port: setup +6.78 ns (slow), hold +0.155 ns (fast); every net routed, 0 DRC violations | `make pnr-shaper` (2026-12-19) |
 | code coverage | 90 % lines and branches | 100 % lines (158/158), 100 % branches (78/78), 16/16 cover points | `make coverage` |
-| flop-bit toggle coverage | 90 % | 100 % (1397/1397) | `make coverage` |
+| flop-bit toggle coverage | 90 % | 100 % (1462/1462) | `make coverage` |
 | mutants | 30 one-line faults, each caught | 29 killed at run time, 1 proved equivalent; the top-level bench alone kills 28 | `make mutants`; `make mutants-top` |
 
 ### readout
@@ -94,8 +94,8 @@ the figure was written here.
 | input never refused | every valid sample accounted for | every valid sample of every case written, lost to a full ring, flushed or in reset, each count equal to the model's | `make test` (`test-readout-top`) |
 | readout rate, out_ready high | at least two samples a clock on the sample words | 2.000 samples/clock on the sample words of even-length events at both parameter sets; 1.000 sample words/clock over all events (an odd-length event's last word carries one sample) | `make test` (`test-readout-top`) |
 | latency, trigger sample to first word, buffer empty, out_ready high | printed | POST + 4 clocks for every isolated trigger (4 to 771 clocks at the defaults) | `make test` (`test-readout-top`) |
-| stream exact | every event whole, in order, drops counted exactly, no hang under any out_ready pattern | every output every cycle equal to the model's in all 23 cases at both parameter sets; 799 + 558 events read, 2426 + 334 dropped, each as the model | `make test` (`test-readout-top`) |
-| timing at 25 MHz | no negative slack | +16.86 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis with the four macros | `make synth-readout` |
+| stream exact | every event whole, in order, drops counted exactly, no hang under any out_ready pattern | every output every cycle equal to the model's in all 24 cases at both parameter sets; 802 + 561 events read, 2426 + 334 dropped, each as the model | `make test` (`test-readout-top`) |
+| timing at 25 MHz | no negative slack | +16.86 ns worst setup (slow), +0.090 ns worst hold (fast, an input port into its flop, before clock tree and hold repair) after synthesis with the four macros | `make synth-readout` |
 
 ### trapezoid
 
@@ -106,44 +106,44 @@ the figure was written here.
 | energy latency | peaking delay plus a fixed pipeline | peak_delay + 4 clocks for every event without a valid gap | `make test` (`test-trapezoid-top`) |
 | accuracy against the float64 convolution, outside saturation | within 1 LSB | 0.500 LSB, trapezoid and energy, both parameter sets | `make test` (`test-trapezoid-top`) |
 | flat top with matched decay | flat to 1 LSB | span 0 LSB, tail 0 LSB | `make test` (`test-trapezoid-top`, exp_matched) |
-| timing at 25 MHz | no negative slack | +11.84 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis with the two macros | `make synth-trapezoid` |
+| timing at 25 MHz | no negative slack | +11.84 ns worst setup (slow), +0.090 ns worst hold (fast, an input port into its flop, before clock tree and hold repair) after synthesis with the two macros | `make synth-trapezoid` |
 
 ### cfd
 
 | target | requirement | last measured | measured by |
 |---|---|---|---|
-| throughput | one sample per clock | every sample judged one clock after the last, 71,084 at the defaults | `make test` (`test-cfd-top`) |
+| throughput | one sample per clock | every sample judged one clock after the last, 71,538 at the defaults | `make test` (`test-cfd-top`) |
 | cfd_trig latency | fixed, at most 3 clocks after the crossing sample | 3 clocks for every crossing | `make test` (`test-cfd-top`) |
 | time-event latency | fixed | 10 clocks after cfd_trig at the defaults (4 at the reduced set) | `make test` (`test-cfd-top`) |
 | fine time against the float64 interpolation of the same samples | within 1 LSB | 0.9987 LSB largest (truncation: never negative) | `make test` (`test-cfd-top`) |
 | amplitude walk, CR-RC^4 pulse, peaking time 8 samples, 1:20 amplitudes, D = 3, f = 0.5 | at most 0.05 sample | 0.00029 sample, both polarities | `make test` (`test-cfd-top`) |
-| timing at 25 MHz | no negative slack | +22.42 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis | `make synth-cfd` |
+| timing at 25 MHz | no negative slack | +22.42 ns worst setup (slow), +0.090 ns worst hold (fast, an input port into its flop, before clock tree and hold repair) after synthesis | `make synth-cfd` |
 
 ### pileup
 
 | target | requirement | last measured | measured by |
 |---|---|---|---|
-| one decision per trigger, in order | exactly one | 16,376 + 4,970 triggers decided once each in trigger order over 20 cases at the default and the reduced set; every trigger dropped by a flush or a reset as the model's trigger list | `make test` (`test-pileup-top`) |
+| one decision per trigger, in order | exactly one | 16,438 + 5,032 triggers decided once each in trigger order over 21 cases at the default and the reduced set; every trigger dropped by a flush or a reset as the model's trigger list | `make test` (`test-pileup-top`) |
 | decision latency | fixed, POST_WINDOW plus a small constant | POST + 4 clocks for every decision (4 to 1,027 clocks at the defaults), measured from the trigger's pins cycle | `make test` (`test-pileup-top`) |
-| decisions and counters exact | every output every cycle as the model | all 20 cases at both sets, also against the rules rebuilt from the pins by the bench | `make test` (`test-pileup-top`) |
+| decisions and counters exact | every output every cycle as the model | all 21 cases at both sets, also against the rules rebuilt from the pins by the bench | `make test` (`test-pileup-top`) |
 | accepted fraction, random trigger trains | printed beside the model's | 0.7987, 0.3249, 0.0297 of the non-vetoed decisions at p = 0.02, 0.1, 0.3 a clock (model the same; (1 - p)^(PRE + POST) 0.8171, 0.3487, 0.0282) | `make test` (`test-pileup-top`) |
-| timing at 25 MHz | no negative slack | +29.42 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis | `make synth-pileup` |
+| timing at 25 MHz | no negative slack | +29.42 ns worst setup (slow), +0.090 ns worst hold (fast, an input port into its flop, before clock tree and hold repair) after synthesis | `make synth-pileup` |
 
 ### baseline
 
 | target | requirement | last measured | measured by |
 |---|---|---|---|
-| throughput | one sample per clock | 1.000 outputs per sample (32,247 + 8,909 samples out at the default and reduced sets, runs of up to 3,200 back-to-back clocks) | `make test` (`test-baseline-top`) |
+| throughput | one sample per clock | 1.000 outputs per sample (32,410 + 9,067 samples out at the default and reduced sets, runs of up to 3,200 back-to-back clocks) | `make test` (`test-baseline-top`) |
 | latency | PRE_GUARD plus at most 3 clocks, fixed | PRE_GUARD + 3 clocks for every sample, PRE_GUARD 0 to 31 | `make test` (`test-baseline-top`) |
-| bit-exact against the model | every output every cycle | all 15 cases at both sets | `make test` (`test-baseline-top`) |
+| bit-exact against the model | every output every cycle | all 16 cases at both sets | `make test` (`test-baseline-top`) |
 | baseline against the injected drift | printed beside the model's | largest deviation 33.36 LSB (ramp) and 182.11 LSB (sine) at the defaults, 0.625 and 0.750 LSB at the reduced set, each the model's figure (Known issues) | `make test` (`test-baseline-top`) |
-| timing at 25 MHz | no negative slack | +18.36 ns worst setup (slow), +0.204 ns worst hold (fast) after synthesis with the two macros | `make synth-baseline` |
+| timing at 25 MHz | no negative slack | +18.36 ns worst setup (slow), +0.090 ns worst hold (fast, an input port into its flop, before clock tree and hold repair) after synthesis with the two macros | `make synth-baseline` |
 
 ### Proofs and coverage, every block
 
 | block | proofs in `make formal` (`formal-slow`) | lines | branches | flop-bit toggles | cover points |
 |---|---|---|---|---|---|
-| shaper | 28 (5) | 100 % (158/158) | 100 % (78/78) | 100 % (1397/1397) | 16/16 |
+| shaper | 28 (5) | 100 % (158/158) | 100 % (78/78) | 100 % (1462/1462) | 16/16 |
 | readout | 12 (2) | 100 % (399/399) | 100 % (172/172) | 94.8 % (1215/1281) | 32/32 |
 | trapezoid | 25 (1) | 100 % (267/267) | 100 % (111/111) | 100.0 % (4553/4554) | 27/27 |
 | cfd | 15 (0) | 100 % (251/251) | 100 % (102/102) | 96.2 % (1498/1557) | 33/33 |
@@ -158,24 +158,30 @@ reason, are in `tests/<b>/coverage_exclusions.txt` (for readout, cfd and pileup:
 and the stamps' bits 16 to 47, which no bench of sensible length can move; for pileup also the
 counters' bits 16 to 31).
 
-## Shaper release 1.0
+## Shaper release 1.1
 
-Released 2026-12-19. Figures, each with the make target that measured it:
+Released 2026-12-19. What changed from release 1.0 (the same day): 17 guard bits in the internal
+sample instead of 12 (SAMPLE_W 33, ACC_W 62), so the 2 LSB accuracy holds for filters with poles
+near DC (at 12 the reference model's arithmetic errs by 6.00 LSB on `rc6_tau5us`); earliest-arrival (`-min`) port delays of
+their own instead of the 8 ns setup budget, so the port hold checks are real; the kit's nominal
+extraction rules actually used (release 1.0's figures came from the platform's rules file, another
+library's). Figures, each with the make target that measured it:
 
 | check | result | measured by |
 |---|---|---|
-| layout to the end | every net routed, 0 detailed-route DRC violations, 0 antenna violations; 45,820 logic cells, 408,990 um^2 (35 % of a 1,080 x 1,080 um core) | `make pnr-shaper` (2026-12-19, `flow/shaper/README.md`) |
-| timing after routing and extraction, 40 ns, the SDC's delays on every port | setup +9.54 ns slow, +30.00 ns fast; hold +0.570 ns slow, +0.214 ns fast | `make pnr-shaper` (`flow/report.tcl`, final stage) |
-| gate-level, the layout run's synthesized netlist | Icarus from unknown values: every control output known after reset, 700 cycles as the model; Verilator: all eight top-level cases as the model, latency 5, 1.000 samples/clock | `make gatelevel` |
-| throughput, latency, accuracy | 1.000 samples/clock; 5 clocks; 0.515 LSB against SciPy `sosfilt` | `make test` (`test-top`) |
+| layout to the end | every net routed, 0 detailed-route DRC violations, 0 antenna violations; 53,404 logic cells, 465,653 um^2 (35 % of a 1,160 x 1,160 um core) | `make pnr-shaper` (2026-12-19, `flow/shaper/README.md`) |
+| timing after routing and extraction (kit's nominal OpenRCX rules, named by the extraction log), 40 ns, `-max` and `-min` delays on every port | setup +6.78 ns slow, +29.15 ns fast; hold +0.587 ns slow, +0.155 ns fast; 163 hold buffers from the repair after clock-tree synthesis | `make pnr-shaper` (`flow/report.tcl`, final stage) |
+| gate-level, the layout run's synthesized netlist | Icarus from unknown values: every control output known after reset, 700 cycles as the model; Verilator: all twelve default-set top-level cases as the model (`reset_pulse` with its pulses inside a cycle), latency 5, 1.000 samples/clock | `make gatelevel` |
+| throughput, latency, accuracy | 1.000 samples/clock; 5 clocks; 0.646 LSB largest against SciPy `sosfilt` over six filters | `make test` (`test-top`) |
 | proofs | 28 in `make formal` (5 more in `make formal-slow`), loader commit check and discriminator arming among them, each with its SVA twin | `make formal` |
 | coverage | 100 % lines, branches and flop-bit toggles; 16/16 cover points | `make coverage` |
 | mutants | 29 of 30 killed, 1 proved equivalent; 28 killed by the top-level bench alone, the other two in code the block never elaborates | `make mutants`, `make mutants-top` |
 
 Not run for the release: a sign-off DRC and LVS of the GDS (the router's own DRC is the check;
 `make lvs` does not work on this platform), a gate-level run of the routed netlist with its
-delays, and power or IR-drop analysis beyond the flow's own report. What remains is in Known
-issues.
+delays, and power or IR-drop analysis beyond the flow's own report. The two `formal-slow` tasks
+`saturation.exact_*` and `arith.contract_8x8` fix their own widths and were not run again for the
+new guard bits. What remains is in Known issues.
 
 ## Known issues
 
@@ -200,6 +206,25 @@ issues.
   of that reading.
 - The shaper's worst-case error bound (`tests/shaper/model/reference.py`) sums the impulse
   response over 80 time constants and does not bound the tail beyond.
+- The shaper's 2 LSB accuracy is guaranteed only where the specification's worst-case bound
+  0.5 + E is at most 2 LSB (the sum of the sections' ||g_k||_1 at most 393,216: for instance an
+  RC^6 shaper of unity DC gain up to tau = 14 us, a sixth-order Butterworth low-pass down to
+  16 kHz); a stable filter beyond that range has no guarantee, and the benches run none. With its
+  fixed noise seed the `tone_butterworth_20k` case errs by 1.37 LSB at the former 12 guard bits
+  (the reference model's arithmetic at that width), so of the three near-DC cases only
+  `rc6_tau5us` (6.00 LSB at 12) and `butterworth_50k_dc` (3.00 LSB) would have failed the old
+  width.
+- The port delays' earliest arrivals (`-min`, every block's `constraint.sdc`) are one figure for
+  both corners, taken from the fast corner's Liberty (least flop clock-to-Q 0.166 ns, largest
+  flop hold requirement 0.025 ns, 0.1 ns of skew between two blocks' clock trees); at the slow
+  corner a neighbour's flop has a longer clock-to-Q but its hold requirement reaches 0.84 ns at
+  the library's largest slews, which the output figure does not cover.
+- A reset pulse that lies between two clock edges is checked by the top-level benches only (the
+  `reset_pulse` case of every block): the formal harnesses run with one `rst_n` value per step,
+  where such a pulse cannot occur. The benches give the pulse in three ways: the shaper's plays
+  the model's one-cycle resets as pulses (`+reset_pulses`); the readout's and trapezoid's read a
+  `rst_pulse` column of their vector files; the cfd's, pileup's and baseline's read a
+  `rst_pulses` list of cycles from the case summary.
 - The shaper's discriminator masks `flush` itself although the output stage already does: the
   second mask is invisible at the top level (a mutant there would be equivalent).
 - The gate-level Verilator run replaces the kit's two flop cells with behavioural models: with

@@ -42,7 +42,7 @@ on every input and output, the neighbouring block's share of a boundary path; th
 (`-min`) comes from the kit's fast-corner Liberty: 0.066 ns on inputs (the library's least flop
 clock-to-Q, 0.166 ns, less 0.1 ns of clock skew between two blocks' trees) and -0.125 ns on outputs
 (the largest flop hold requirement, 0.025 ns, plus the same skew), so the hold checks on port
-paths are real ones and the flow's hold repair pads them.
+paths are real ones and the flow's hold repair pads them (the shaper's layout: 163 hold buffers).
 
 A layout takes hours and the flow reads the sources at synthesis only; to keep editing while it
 runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr-<block>`).
@@ -50,23 +50,26 @@ runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr
 ## Blocks
 
 The last synthesis of each block (`make synth-<block>`, ideal clock, before placement); the
-block's README has the paths and the layout's status. The companion blocks' rows are from
-2026-12-19 under the present port delays: their worst hold is now an input port straight into a
-flop (0.066 ns earliest arrival), which the clock tree's insertion delay will make negative until
-the flow's hold repair after clock-tree synthesis pads it; no companion layout has been run.
+block's README has the paths and the layout's status. Every row is from 2026-12-19 under the
+present port delays: the worst hold is an input port straight into a flop (0.066 ns earliest
+arrival), which the clock tree's insertion delay makes negative until the flow's hold repair after
+clock-tree synthesis pads it (as the shaper's layout below shows); no companion layout has been
+run.
 
 | block | settings and figures | macros | cells | worst setup, slow / fast | worst hold, slow / fast |
 |---|---|---|---|---|---|
-| shaper | `flow/shaper/README.md` | none | 44,776 | +18.01 ns / +30.52 ns | +0.678 ns / +0.204 ns |
+| shaper | `flow/shaper/README.md` (`make synth-shaper`, 2026-12-19) | none | 52,071 | +17.12 ns / +30.36 ns | +0.158 ns / +0.090 ns |
 | readout | `flow/readout/README.md` | 4 | 7,086 | +16.86 ns / +18.55 ns | +0.158 ns / +0.090 ns |
 | trapezoid | `flow/trapezoid/README.md` | 2 | 17,975 | +11.84 ns / +17.04 ns | +0.158 ns / +0.090 ns |
 | cfd | `flow/cfd/README.md` | none | 9,212 | +22.42 ns / +30.88 ns | +0.158 ns / +0.090 ns |
 | pileup | `flow/pileup/README.md` (`make synth-pileup`, 2026-12-19) | none | 18,881 | +29.42 ns / +30.91 ns | +0.158 ns / +0.090 ns |
 | baseline | `flow/baseline/README.md` (`make synth-baseline`, 2026-12-19) | 2 | 4,242 | +18.36 ns / +18.99 ns | +0.158 ns / +0.090 ns |
 
-Layouts (`make pnr-<block>`): the shaper's, 2026-12-19, every net routed, no detailed-route DRC
-violation, +9.54 ns setup at the slow corner and +0.214 ns hold at the fast corner after
-extraction (`flow/shaper/README.md`). No other block has been laid out.
+Layouts (`make pnr-<block>`): the shaper's, 2026-12-19, with 17 guard bits and the present port
+delays and extraction rules: every net routed, no detailed-route DRC violation, +6.78 ns setup at
+the slow corner and +0.155 ns hold at the fast corner after extraction; the hold repair after
+clock-tree synthesis padded 129 endpoints, the port paths among them, with 163 buffers
+(`flow/shaper/README.md`). No other block has been laid out.
 
 ## SRAM macros
 

@@ -18,79 +18,89 @@ every section, reported on its own). `make synth-shaper` and `make pnr-shaper` r
   the netlist is flat. At a keep size of 10,000 the sections' carry-save trees stayed modules of
   their own, could not absorb the constant bits of their rows (7,329 tie cells after floorplan)
   and the block came to 49,188 cells and 481,284 um^2, against 44,776 cells and 368,167 um^2 flat
-  (`make synth`, both on the same sources but for the coefficient loader).
+  (`make synth`, both on the same 12-guard-bit sources but for the coefficient loader).
 - `HOLD_SLACK_MARGIN = 0.15`: hold is over-fixed by 0.15 ns so the fast corner stays positive
   after routing, where extracted wires differ from the repair's estimates.
-- Extraction uses the kit's nominal OpenRCX rules; the platform's own rules file is another
-  library's.
-- Floorplan: 1,100 x 1,100 um die, core 10 um inside (1,080 x 1,080 um): 33 % cell utilization
+- Extraction: OpenRCX with the kit's nominal rules for sky130A, put on the flow's command line by
+  `flow/flow.mk` (the platform's configuration, read after `config.mk`, would set its own file,
+  which is another library's); the final report reads the rules file from the extraction log.
+- Floorplan: 1,180 x 1,180 um die, core 10 um inside (1,160 x 1,160 um): 31 % cell utilization
   after the floorplan's buffering, 35 % in the finished block. One empty site is padded on each
   side of every cell in global and detailed placement (`CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`,
   `CELL_PAD_IN_SITES_DETAIL_PLACEMENT` = 1), `PLACE_DENSITY` 0.50, a little above the padded
-  utilization, so the cells spread evenly. Why: the first two layout runs, with a 950 x 950 um
-  die (43 % utilization), no padding and `PLACE_DENSITY` 0.55, left detailed routing with
-  67,892 violations after its first iteration, two thirds of them met1 shorts where the
-  compressor trees' pins crowd the lowest layer (below).
+  utilization, so the cells spread evenly. Why: the first two layout runs of the 12-guard-bit
+  block, with a 950 x 950 um die (43 % utilization), no padding and `PLACE_DENSITY` 0.55, left
+  detailed routing with 67,892 violations after its first iteration, two thirds of them met1
+  shorts where the compressor trees' pins crowd the lowest layer (below). With 17 guard bits the
+  synthesized area grew by 13 % (368,167 to 416,526 um^2), and the core side by 7 % with it
+  (1,080 um in the 12-bit release).
 - Global-route capacity (`fastroute.tcl`, read through `FASTROUTE_TCL`): 40 % off met1 and 30 %
   off met2 (the platform takes 20 % off every layer), so the global route leaves the pin-access
   layers room and puts more signal wire on met3 to met5.
-- Constraints: 40 ns clock; a fifth of the period as input and as output delay on every port
-  (the neighbouring block's clock-to-Q and chip-level wire); 0.4 ns setup uncertainty for the
-  source's jitter; `rst_n` is a false path because it reaches only the two-flop reset synchronizer's
-  asynchronous clears (assertion is untimed, release is resynchronized there); the synchronizer's
-  output, which clears every other flop, is timed as recovery and removal from its flop.
+- Constraints: 40 ns clock; 0.4 ns setup uncertainty for the source's jitter; on every port but
+  `clk` and `rst_n` a latest arrival (`-max`) of a fifth of the period, the neighbouring block's
+  clock-to-Q and chip-level wire, and an earliest arrival (`-min`) from the kit's fast-corner
+  Liberty: 0.066 ns on inputs (the library's least flop clock-to-Q, 0.166 ns, less 0.1 ns of skew
+  between two blocks' clock trees) and -0.125 ns on outputs (held 0.125 ns after the edge: the
+  largest flop hold requirement, 0.025 ns, plus the same skew); `rst_n` is a false path because it
+  reaches only the two-flop reset synchronizer's asynchronous clears (assertion is untimed,
+  release is resynchronized there); the synchronizer's output, which clears every other flop, is
+  timed as recovery and removal from its flop.
 
 ## Figures
 
 Targets: the requirements' 25 MHz clock (40 ns) with no negative setup or hold slack at either
 corner, every net routed and no router DRC violation.
 
-After synthesis (`make synth`; ideal clock, no wire parasitics, flop D and enable pins and the
-outputs only, since the reset net is still unbuffered before placement):
+After synthesis (`make synth-shaper`, 2026-12-19, the netlist of the layout run below; ideal
+clock, no wire parasitics, flop D and enable pins and the outputs only, since the reset net is
+still unbuffered before placement):
 
 | figure | value |
 |---|---|
-| cells | 44,776 |
-| cell area | 368,167 um^2 |
-| worst setup path, slow corner | arrival 21.29 ns, slack +18.01 ns, 30 cell levels: swap marker in slot s1 (`u_input_stage.loader_section_swap_s1`) through section 0's pre-term operand select, Booth row, nine full adders of the carry-save tree and the adder into its P register (`state_pre_term_q[44]`) |
-| closing path, section 0, slow corner | arrival 18.03 ns, slack +21.27 ns, 30 cell levels: active a1 bit (`active_coef_q[34]`) to `state_y1_q[20]` |
-| closing path, section 1, slow corner | arrival 18.37 ns, slack +20.93 ns, 30 cell levels: active b0 bit (`active_coef_q[109]`) to `state_y1_q[14]` |
-| closing path, section 2, slow corner | arrival 19.00 ns, slack +20.30 ns, 30 cell levels: active b0 bit (`active_coef_q[109]`) to `state_y1_q[0]` |
-| worst setup, fast corner | slack +30.52 ns (`coef_load` to the coefficient-error flag) |
-| worst hold, both corners | slack +0.678 ns slow, +0.204 ns fast (reset synchronizer, before clock-tree and hold repair) |
+| cells | 52,071 |
+| cell area | 416,526 um^2 |
+| worst setup path, slow corner | slack +17.12 ns, arrival 22.17 ns, 34 cell levels: swap marker in slot s1 (`u_input_stage.loader_section_swap_s1`) through section 0's pre-term operand select, Booth rows, tree and adder into its P register (`state_pre_term_q[46]`) |
+| closing path, section 0, slow corner | slack +20.43 ns, arrival 18.87 ns, 30 cell levels: active a1 bit (`active_coef_q[127]`) to `state_y1_q[20]` |
+| closing path, section 1, slow corner | slack +21.20 ns, arrival 18.26 ns, 29 cell levels: `active_coef_q[115]` to `state_y1_q[19]` |
+| closing path, section 2, slow corner | slack +19.83 ns, arrival 19.48 ns, 30 cell levels: `active_coef_q[115]` to `state_y1_q[10]` |
+| worst setup, fast corner | slack +30.36 ns (`coef_load` to the coefficient-error flag) |
+| worst hold, both corners | slack +0.158 ns slow, +0.090 ns fast: `trig_hysteresis[0]` (0.066 ns earliest arrival) straight into its register, before the clock tree and hold repair |
 
-The recovery check of the unbuffered reset net (one flop driving about 1,400 clears, -26 ns at the
-slow corner) is not part of these figures; it is timed after the clock tree and the reset
-buffering, in `make pnr`.
+The recovery check of the unbuffered reset net is not part of these figures; it is timed after the
+clock tree and the reset buffering, in `make pnr-shaper`.
 
-After layout (`make pnr-shaper`, 2026-12-19, on a copy of the tree in a folder of its own,
-8 cores; 76 minutes in all, 60 of them detailed routing), with the settings above and the RTL
-above. `flow/report.tcl`'s final-stage branch on the routed, filled block with propagated clock
-and parasitics extracted by OpenRCX (the kit's nominal rules):
+After layout (`make pnr-shaper`, 2026-12-19, on a copy of the tree in a folder of its own, the
+RTL and flow settings as committed with this file, 8 cores shared with other builds; 66 minutes
+from synthesis to the final report, most of it detailed routing). `flow/report.tcl`'s final-stage
+branch on the routed, filled block with propagated clock and parasitics extracted by OpenRCX with
+the kit's nominal rules (`rules.openrcx.sky130A.nom.calibre`, the file the extraction log names):
 
 | figure | value |
 |---|---|
-| routing | every net routed; detailed-route DRC violations 0 (31,116 after the first iteration, 0 after the ninth; then three rounds of antenna repair, 127, 13 and 3 antenna violations, each routed clean again); antenna check 0 net and 0 pin violations |
-| cells | 45,820 logic cells (152,993 tap, fill, decap and diode cells besides); design area 408,990 um^2, 35 % of the core |
-| worst setup, slow corner | slack +9.54 ns, arrival 31.53 ns, 33 cell levels: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[52]` |
-| closing path, section 0, slow corner | slack +15.37 ns, arrival 25.87 ns, 31 cell levels, `state_y1_q[27]` to `state_y1_q[24]` |
-| closing path, section 1, slow corner | slack +14.10 ns, arrival 27.11 ns, 31 cell levels, `active_coef_q[109]` to `state_y1_q[7]` |
-| closing path, section 2, slow corner | slack +10.45 ns, arrival 30.60 ns, 30 cell levels, `active_coef_q[109]` to `state_y1_q[14]` |
-| worst hold, slow corner | slack +0.570 ns (reset synchronizer to an asynchronous clear, removal) |
-| worst setup, fast corner | slack +30.00 ns (`sat_sticky[1]` to its output) |
-| worst hold, fast corner | slack +0.214 ns (reset synchronizer to an asynchronous clear, removal) |
-| global route (`5_global_route.rpt`) | met1 69 % and met2 68 % of their (lowered) resource, met3 49 %, met4 39 %, met5 24 %; no overflow |
+| routing | every net routed; detailed-route DRC violations 0 (38,660 after the first iteration, 22,013 after the second, 0 after the seventh; then antenna repair of 2 net and 3 pin violations and the route repaired clean again); antenna check 0 net and 0 pin violations |
+| hold repair | after clock-tree synthesis, 129 endpoints short of the 0.15 ns hold margin, worst -1.558 ns, the port paths among them (the 0.066 ns earliest input arrival into a register with no logic in front); 163 hold buffers inserted; none needed after global route |
+| cells | 53,404 logic cells (177,861 tap, fill, decap and diode cells besides); design area 465,653 um^2, 35 % of the core |
+| worst setup, slow corner | slack +6.78 ns, arrival 34.50 ns, 34 cell levels: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[46]` |
+| closing path, section 0, slow corner | slack +11.85 ns, arrival 29.62 ns, 30 cell levels, `active_coef_q[42]` to `state_y1_q[11]` |
+| closing path, section 1, slow corner | slack +12.03 ns, arrival 29.28 ns, 31 cell levels, `active_coef_q[48]` to `state_y1_q[8]` |
+| closing path, section 2, slow corner | slack +11.17 ns, arrival 29.46 ns, 29 cell levels, `active_coef_q[121]` to `state_y1_q[31]` |
+| worst hold, slow corner | slack +0.587 ns (reset synchronizer to an asynchronous clear, removal) |
+| worst setup, fast corner | slack +29.15 ns (`coef_load` to the coefficient-error flag) |
+| worst hold, fast corner | slack +0.155 ns (`coef_commit`, 0.066 ns earliest arrival, through 5 cells into `u_coef_loader.bit_count_q[6]`) |
+| global route (`5_1_grt.log`) | met1 69 % and met2 71 % of their (lowered) resource, met3 52 %, met4 43 %, met5 34 %; no overflow |
 
-So the release checks pass: every net routed, no router DRC violation, no negative setup slack
-at the slow corner and no negative hold slack at the fast corner (nor at the other corner) after
-extraction, at 40 ns with the SDC's delays on every port and its one exception.
+So the release checks pass: every net routed, no router DRC violation, no negative setup or hold
+slack at either corner after extraction with the kit's nominal rules, at 40 ns with the `-max` and
+`-min` delays on every port and the one exception.
 
-The earlier runs, on the first floorplan (950 x 950 um die, `PLACE_DENSITY` 0.55, no padding,
-the platform's route capacities), were stopped in detailed routing: 2026-12-18 after two
-iterations (67,892 and then 56,153 violations: 43,757 met1 shorts, 7,396 met2 shorts, 7,257 met1
-and 2,581 met2 spacing after the first), 2026-12-19 at the start of the second (one iteration
-took 91 minutes on a machine shared with other builds). Their global route had the same timing
-(+10.11 ns slow setup, +0.22 ns fast hold) and met1 and met2 at 67 % of the platform's resource.
+The 12-guard-bit release (2026-12-19, 1,100 x 1,100 um die) had +9.54 ns setup at the slow corner
+and +0.214 ns hold at the fast corner, with 8 ns as the earliest port arrival and the platform's
+extraction rules file in use (not the kit's, although its figures said so). Its earlier runs, on
+the first floorplan (950 x 950 um die, `PLACE_DENSITY` 0.55, no padding, the platform's route
+capacities), were stopped in detailed routing: 2026-12-18 after two iterations (67,892 and then
+56,153 violations: 43,757 met1 shorts, 7,396 met2 shorts, 7,257 met1 and 2,581 met2 spacing after
+the first), 2026-12-19 at the start of the second.
 
 ## Gate-level
 
@@ -98,7 +108,7 @@ took 91 minutes on a machine shared with other builds). Their global route had t
 make gatelevel    # after make synth; GATE_NETLIST=<file> names another netlist
 ```
 
-`flow/gatelevel.mk` simulates the synthesized netlist (`build/flow/results/sky130hd/opah_shaper/base/1_2_yosys.v`)
+`flow/gatelevel.mk` simulates the synthesized netlist (`build/flow/shaper/results/sky130hd/opah_shaper/base/1_2_yosys.v`)
 on the kit's functional cell models from `$(PDK_ROOT)` (`-DFUNCTIONAL`), at the default parameters,
 the only ones synthesized. It fails when the netlist is missing, older than the RTL, its file list
 or `config.mk`, or when the cell models are not found.
@@ -111,7 +121,7 @@ or `config.mk`, or when the cell models are not found.
   every output compared every cycle, and `out_valid`, `trig_pulse`, `coef_busy`, `coef_error`,
   `coef_sdo`, `sat_sticky`, `out_ovr`, `out_sat` and `out_data` required known in every cycle from
   the reset on. `GATE_CYCLES=0` plays the whole case.
-- Verilator: the top-level bench (`tests/shaper/top`) on all seven cases, the netlist behind a stand-in
+- Verilator: the top-level bench (`tests/shaper/top`) on all its default-set cases, the netlist behind a stand-in
   top with the RTL's parameters and ports (`tests/shaper/gate/opah_shaper_gates_wrap.sv`). It is built
   without the checkers, which bind to RTL internals a flat netlist does not have: this run has no
   SVA and no cover counts. Its two flop cells, `dfrtp_1` and `dfstp_1`, are behavioral stand-ins
@@ -121,20 +131,20 @@ or `config.mk`, or when the cell models are not found.
   on `coef_sdo` from the first bit shifted. The target refuses a netlist with any other
   sequential cell.
 
-Results on the netlist of the synthesis recorded above (44,776 cells, the same RTL and settings).
-`make gatelevel` was run again, 2026-12-19, on the synthesized netlist of the layout run above
-(`1_2_yosys.v` of that run: the same 44,776 cells and 368,167 um^2), with the same results and the
-`coef_extremes` case added to the Verilator leg:
+Results, 2026-12-19, on the synthesized netlist of the layout run above (`1_2_yosys.v` of that
+run: 52,071 cells, 416,526 um^2, 17 guard bits), copied out of that run's folder and named by
+`GATE_NETLIST`; the RTL and `config.mk` it was synthesized from are the committed ones, byte for
+byte:
 
 | run | result |
 |---|---|
 | Icarus, `swap_toggle`, 700 cycles | pass: outputs 0 in reset with unknown inputs; 696 cycles after the release, every control output known, every output the model's; 379 output samples |
-| Icarus, whole `swap_toggle` (`GATE_CYCLES=0`, 3 min 35 s) | pass: 2,476 cycles, 1,230 output samples, five commits |
-| Verilator, `tone`, `impulse_near_circle`, `step_saturation`, `swap_toggle`, `random`, `bad_frames`, `throughput`, `coef_extremes` | pass: every cycle of every case compared, latency 5 to `out_valid` and `trig_pulse`, throughput 1.000 samples per clock |
+| Verilator, `tone`, `impulse_near_circle`, `step_saturation`, `swap_toggle`, `random`, `bad_frames`, `throughput`, `coef_extremes`, `rc6_tau5us`, `butterworth_50k_dc`, `tone_butterworth_20k`, `reset_pulse` | pass: every cycle of every case compared, latency 5 to `out_valid` and `trig_pulse`, throughput 1.000 samples per clock, the 7 reset pulses inside a cycle of `reset_pulse` |
 
-`make gatelevel` took 4 min 52 s on 8 cores with other jobs running, 4 minutes of it the Verilator
-build (unoptimized C++; at the bench's usual `-Os` on 6 jobs it took 18 minutes), and 1 minute when
-that build is up to date. Faults planted in copies of the netlist, in the build folder: `out_valid`
-or a `sat_sticky` flop without reset failed the reset check; `out_data[3]` taken from bit 4's input
+The whole `swap_toggle` in Icarus (`GATE_CYCLES=0`) was run on the 12-guard-bit netlist only
+(2,476 cycles, 1,230 output samples, five commits: pass); not on this one. `make gatelevel` took
+about 5 minutes on 8 cores with other jobs running, most of it the Verilator build (unoptimized
+C++). Faults planted in copies of the 12-guard-bit netlist, in the build folder: `out_valid` or a
+`sat_sticky` flop without reset failed the reset check; `out_data[3]` taken from bit 4's input
 failed the comparison in Icarus (339 fields in 700 cycles) and in Verilator (`swap_toggle`,
 `random`).
