@@ -614,6 +614,11 @@ the three loader pins as a host would; a scoreboard compares ``out_data``, ``out
   with adc_valid high every cycle: ``rc6_tau5us``, adc_data 30000 for 12,000 samples and then 0
   for 12,000; ``butterworth_50k_dc``, 19356 for 12,000 samples; ``tone_butterworth_20k``, a 10 kHz
   tone of amplitude 20,000 with gaussian noise of sigma 2,000, 30,000 samples.
+* ``rc6_tau20us``: the RC^6 shaper of A at tau = 20 us, all three sections {67, 0, 0, -33487390,
+  16710241}, adc_data 30000 for 30,000 samples and then 0 for 30,000: outside the guaranteed
+  range (sum of the ||g_k||_1 751,219, 0.5 + E = 3.37 LSB). In DC steady state every section's
+  rounding error keeps one sign, so the error approaches E; the test measures it against 2 LSB and
+  reports the miss as a known missed target.
 
 Targets, measured by ``make test`` and failing above the requirement:
 
@@ -639,9 +644,10 @@ The accuracy target is the requirement's at the default parameters. It is guaran
 stable filters whose worst-case bound from the Error budget is at most 2 LSB, that is whose sum
 over the sections of 2^-(GUARD_W+1) x ||g_k||_1 is at most 1.5 LSB (a sum of the ||g_k||_1 of at
 most 393,216): among them the RC^6 shaper of unity DC gain up to tau = 14 us and the sixth-order
-Butterworth low-pass down to 16 kHz. Every accuracy case is inside that range,
-``tone_butterworth_20k`` with the largest bound (1.43 LSB). A stable filter beyond it has no
-2 LSB guarantee. The reduced test set (GUARD_W = 4) has a larger error budget; there the benches
+Butterworth low-pass down to 16 kHz. Every accuracy case but ``rc6_tau20us`` is inside that
+range, ``tone_butterworth_20k`` with the largest bound (1.43 LSB). A stable filter beyond it has
+no 2 LSB guarantee, and a slow input can come close to its bound 0.5 + E: ``rc6_tau20us``
+measures how far. The reduced test set (GUARD_W = 4) has a larger error budget; there the benches
 check bit-exactness against the model, not the 2 LSB figure.
 
 Cover points: swap on a valid and on an empty slot in every section; clamp high and low in every

@@ -134,11 +134,12 @@ module opah_readout_checker #(
   else $error("an output pin is not 0 during reset or in the first cycle out of it");
 
   // A word on the pins stays, with out_valid high, until it is taken. Only a reset takes it away:
-  // disabled by the synchronized reset as well as by rst_n, since a pulse of rst_n that falls and
-  // rises between two edges clears the stream with rst_n high at both of them, while the
-  // synchronized reset is low at the next edge.
+  // disabled by the checker's own release model as well as by rst_n, since a pulse of rst_n that
+  // falls and rises between two edges clears the stream with rst_n high at both of them, while the
+  // model, cleared by rst_n's falling edge, is low at the next edge. The model, not the block's
+  // synchronized reset, so that a fault in the block's own reset still shows here.
   a_out_hold_until_taken :
-  assert property (@(posedge clk) disable iff (!checks_on || !rst_n || !reset_all_rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n || !model_sync_q[1])
       out_valid && !out_ready |=> out_valid && $stable(
       out_data
   ) && $stable(
@@ -148,7 +149,7 @@ module opah_readout_checker #(
 
   // While out_valid is low, out_data and out_last keep the last word taken.
   a_out_hold_while_idle :
-  assert property (@(posedge clk) disable iff (!checks_on || !rst_n || !reset_all_rst_n)
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n || !model_sync_q[1])
       !out_valid && model_run_d_q |-> $stable(
       out_data
   ) && $stable(

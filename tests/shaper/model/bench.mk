@@ -7,11 +7,11 @@ MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 VECTOR_CASES := tone impulse_near_circle step_saturation swap_toggle random bad_frames throughput \
   coef_extremes
 # The accuracy cases: filters with poles near DC, each an ADC stream held valid every clock.
-VECTOR_CASES += rc6_tau5us butterworth_50k_dc tone_butterworth_20k
+VECTOR_CASES += rc6_tau5us butterworth_50k_dc tone_butterworth_20k rc6_tau20us
 # Reset pulses inside a cycle: written as the model's one-cycle resets (the top bench plays them).
 VECTOR_CASES += reset_pulse
 VECTOR_REF_CASES := tone impulse_near_circle throughput rc6_tau5us butterworth_50k_dc \
-  tone_butterworth_20k
+  tone_butterworth_20k rc6_tau20us
 VECTOR_CASES_REDUCED := step_saturation swap_toggle random bad_frames
 VECTORS_DIR := $(BUILD)/vectors
 VECTORS_REDUCED_DIR := $(BUILD)/vectors_reduced

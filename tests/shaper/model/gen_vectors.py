@@ -19,7 +19,8 @@ import opah_model as om  # noqa: E402
 import reference as ref  # noqa: E402
 
 CASES = ("tone", "impulse_near_circle", "step_saturation", "swap_toggle", "random", "bad_frames",
-         "throughput", "coef_extremes", "rc6_tau5us", "butterworth_50k_dc", "tone_butterworth_20k")
+         "throughput", "coef_extremes", "rc6_tau5us", "butterworth_50k_dc", "tone_butterworth_20k",
+         "rc6_tau20us")
 ACCURACY_TARGET_LSB = 2.0
 
 
@@ -199,9 +200,12 @@ def write_ref(path, params, case, rec, coefsets):
     if not errors:
         raise CaseError("no output sample where the accuracy target applies")
     worst = max(errors)
-    if worst > bound + 0.5 + 1e-9 or worst > ACCURACY_TARGET_LSB:
+    # The model is held to the specification: its bound always, 2 LSB where the bound guarantees
+    # it. The requirement itself is judged on the block's outputs (tests/shaper/top/accuracy.py).
+    guaranteed = bound + 0.5 <= ACCURACY_TARGET_LSB
+    if worst > bound + 0.5 + 1e-9 or (guaranteed and worst > ACCURACY_TARGET_LSB):
         raise CaseError(f"model differs from sosfilt by {worst:.4f} LSB (bound {bound:.4f} + 0.5)")
-    return worst, bound, len(errors)
+    return worst, bound, len(errors), guaranteed
 
 
 def load_case(name):
@@ -248,10 +252,13 @@ def main():
                     f"{rec.counts['refused']} refused, {rec.counts['flush']} flushes, "
                     f"{triggers} triggers, {clamped} saturated outputs")
             if case.REFERENCE:
-                worst, bound, checked = write_ref(outdir / f"{name}.ref", params, case, rec,
-                                                  coefsets)
+                worst, bound, checked, guaranteed = write_ref(outdir / f"{name}.ref", params,
+                                                              case, rec, coefsets)
                 line += (f"; model vs sosfilt {worst:.4f} LSB over {checked} samples "
                          f"(error_bound {bound:.4f} + 0.5)")
+                if not guaranteed:
+                    line += (f", above {ACCURACY_TARGET_LSB} LSB: no guarantee, the requirement "
+                             f"is judged by the top-level accuracy check")
             check = getattr(case, "check", None)
             if check is not None:
                 check(rec, params)

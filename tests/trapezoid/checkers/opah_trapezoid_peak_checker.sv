@@ -26,15 +26,6 @@ module opah_trapezoid_peak_checker #(
   logic                    event_now;
   logic                    event_pileup_now;
 
-  // Low from a fall of rst_n to the first edge with rst_n high. The properties that span two edges
-  // are disabled by it as well as by rst_n: a reset pulse that falls and rises between two edges,
-  // which no edge samples, still clears the unit between them.
-  logic                    out_of_reset_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_of_reset_q <= 1'b0;
-    else out_of_reset_q <= 1'b1;
-  end
-
   assign take = mult_peak_valid_s3 && !input_all_flush_s1;
   always_comb begin
     event_now = 1'b0;
@@ -86,16 +77,14 @@ module opah_trapezoid_peak_checker #(
   else $error("peak: energy load %b, the capture table gives %b", peak_scale_load_s3, event_now);
 
   a_peak_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      1'b1 |=> peak_out_valid_s4 == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> peak_out_valid_s4 == $past(
       event_now
   ))
   else
     $error("peak: energy_valid %b, the capture table gave %b", peak_out_valid_s4, $past(event_now));
 
   a_peak_pileup :
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      event_now |=> peak_out_pileup_s4 == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) event_now |=> peak_out_pileup_s4 == $past(
       event_pileup_now
   ))
   else
@@ -108,9 +97,7 @@ module opah_trapezoid_peak_checker #(
     );
 
   a_peak_pileup_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q) !event_now |=> $stable(
-      peak_out_pileup_s4
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) !event_now |=> $stable(peak_out_pileup_s4))
   else $error("peak: energy_pileup changed without an event");
 
   // ---------------------------------------------------------------------------------------------

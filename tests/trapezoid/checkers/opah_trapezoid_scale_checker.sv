@@ -37,15 +37,6 @@ module opah_trapezoid_scale_checker #(
   logic                    sat_expected;
   logic signed [OUT_W-1:0] out_expected_bits;
 
-  // Low from a fall of rst_n to the first edge with rst_n high. The properties that span two edges
-  // are disabled by it as well as by rst_n: a reset pulse that falls and rises between two edges,
-  // which no edge samples, still clears the unit between them.
-  logic                    out_of_reset_q;
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) out_of_reset_q <= 1'b0;
-    else out_of_reset_q <= 1'b1;
-  end
-
   assign total_shift = FRAC + int'(scale_shift);
   assign word_value  = longint'(scale_word);
   always_comb begin
@@ -67,8 +58,7 @@ module opah_trapezoid_scale_checker #(
 
   // A saturated output is the range end on v's side, an unsaturated one v itself: never wrapped.
   a_scale_no_wrap :
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      scale_load |=> scale_out_data == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) scale_load |=> scale_out_data == $past(
       out_expected_bits
   ))
   else
@@ -81,14 +71,13 @@ module opah_trapezoid_scale_checker #(
     );
 
   a_scale_sat_exact :
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q)
-      scale_load |=> scale_out_sat == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) scale_load |=> scale_out_sat == $past(
       sat_expected
   ))
   else $error("scale: saturation flag %b, v out of range %b", scale_out_sat, $past(sat_expected));
 
   a_scale_holds :
-  assert property (@(posedge clk) disable iff (!rst_n || !out_of_reset_q) !scale_load |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) !scale_load |=> $stable(
       scale_out_data
   ) && $stable(
       scale_out_sat

@@ -78,6 +78,16 @@ Cases with one stable coefficient set and no reset, flush or swap after the firs
 write `<case>.ref`: one line per output sample, in output order, with the float64 `sosfilt` value
 and a 1 or 0 telling whether the accuracy target applies to it (0 when the sample was clamped).
 
+`shaper/top/accuracy.py` judges every `.ref` case on the block's own outputs: it fails above
+2 LSB and above the specification's bound 0.5 + E. A case named in `TOP_ACCURACY_KNOWN_MISSED`
+(`shaper/top/bench.mk`) is a known missed target, listed in the README's known issues; at present
+`rc6_tau20us`, a filter whose bound is above 2 LSB. Above 2 LSB such a case prints `KNOWN ISSUE
+top/<case>: ...` and does not fail, and its figure is printed after the summary's largest error
+instead of in it; at or under 2 LSB it fails, because the known issue is gone and the case must
+leave the list. The bound still applies to it, and a listed name that is not a case of the run, or
+a listed case without a `.ref`, fails. The vector generator holds the model to the bound on every
+`.ref` case and to 2 LSB where the bound guarantees it (0.5 + E at most 2 LSB).
+
 ## Coverage
 
 `make coverage` (`tests/coverage.mk`) covers every block of `BLOCKS` in turn (`make

@@ -30,8 +30,10 @@ fail until the table is redrawn.
 Last run at the default GUARD_W 17 (ACC_W 62), 2026-12-19: `make mutants-block-shaper JOBS=2`,
 8 cores shared with other builds and a layout run (load average about 10), 2 min 31 s for the five
 baselines and the 30 mutants (5 s to 48 s per mutant), with the results in the table below; m25's
-two eqy proofs (WIDTH 62 and 26) both proved. `make mutants-top` was not run again at GUARD_W 17:
-its figures further down are from GUARD_W 12.
+two eqy proofs (WIDTH 62 and 26) both proved. `make mutants-top JOBS=2`, at GUARD_W 17 on the same
+day, niced beside a layout run, about 20 minutes: 28 killed by a pin mismatch against the model's
+vectors, m21 and m25 reaching no pin, as the `top` column says (the same counts as at GUARD_W 12,
+below).
 
 The runs at GUARD_W 12, all on 2026-12-19, 8 cores shared with a layout run and other builds (load
 average 11 to 30), with the Verilator builds going through ccache (one cache per `BUILD`; most of a
