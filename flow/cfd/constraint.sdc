@@ -12,23 +12,33 @@ set io_fraction 0.2
 set clk_setup_uncertainty 0.4
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks clk]
+# The neighbouring blocks' flops take the same chip clock through trees like this block's own, which
+# the chip's clock plan balances: a virtual clock stands for them, its source latency the insertion
+# delay of such a tree at the fast corner, where hold is signed off (0.80 to 0.83 ns from the clk pin
+# to the shaper's flops, make pnr-shaper). Before the block's own tree is built, clk carries the same
+# figure as its ideal latency; once the flow propagates clk, the built tree's delays replace it.
+set clk_tree_latency 0.8
+set_clock_latency $clk_tree_latency [get_clocks clk]
+create_clock -name clk_neighbour -period $clk_period
+set_clock_latency -source $clk_tree_latency [get_clocks clk_neighbour]
+set_clock_uncertainty -setup $clk_setup_uncertainty [get_clocks {clk clk_neighbour}]
 
 set data_inputs [all_inputs -no_clocks]
 # Latest arrivals (setup): the fifth of the period above.
-set_input_delay -max [expr {$clk_period * $io_fraction}] -clock clk $data_inputs
-set_output_delay -max [expr {$clk_period * $io_fraction}] -clock clk [all_outputs]
+set_input_delay -max [expr {$clk_period * $io_fraction}] -clock clk_neighbour $data_inputs
+set_output_delay -max [expr {$clk_period * $io_fraction}] -clock clk_neighbour [all_outputs]
 # Earliest arrivals (hold), from the kit's ff_n40C_1v95 Liberty: a neighbouring flop beside the pin,
 # with no wire, changes its output 0.166 ns after its clock at the earliest (dfxtp_1, the least
 # clock-to-Q of the library's flops), and a receiving flop needs its input held up to 0.025 ns
 # after its clock (dfrtp_4, the largest hold requirement). The two blocks' clock trees may differ by
-# 0.1 ns at their leaves. So an input may change 0.166 - 0.1 ns after the edge, and an output must
-# hold 0.025 + 0.1 ns after it.
+# 0.1 ns at their leaves. So an input may change 0.166 - 0.1 ns after the neighbour's clock edge,
+# and an output must hold 0.025 + 0.1 ns after it.
 set clk_to_q_min 0.166
 set flop_hold_max 0.025
 set clk_skew_between_blocks 0.1
-set_input_delay -min [expr {$clk_to_q_min - $clk_skew_between_blocks}] -clock clk $data_inputs
-set_output_delay -min [expr {-($flop_hold_max + $clk_skew_between_blocks)}] -clock clk \
+set_input_delay -min [expr {$clk_to_q_min - $clk_skew_between_blocks}] -clock clk_neighbour \
+  $data_inputs
+set_output_delay -min [expr {-($flop_hold_max + $clk_skew_between_blocks)}] -clock clk_neighbour \
   [all_outputs]
 
 # A port is driven by a mid-size buffer of the neighbouring block and every output sees a few

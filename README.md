@@ -43,9 +43,10 @@ The test command, which CI (`.ci/run`) runs:
 make lint test elab formal coverage mutants
 ```
 
-`.ci/run` from a clean clone with an empty HOME took 25 min 49 s on this project's 8-core
-machine (2026-12-19): lint, 34 benches, elab, 102 proofs, coverage of the six blocks and the
-shaper's 30 mutants; it wrote 22 GB under `build/`.
+`.ci/run` from a clean clone with an empty HOME passed in 31 min 53 s and in 42 min 19 s on this
+project's 8-core machine (2026-12-19, the second on the tree as committed but for documents and
+flow settings), each beside a layout run on the same cores: lint, 34 benches, elab, 102 proofs,
+coverage of the six blocks and the shaper's 30 mutants; it wrote 23 GB under `build/`.
 
 Every target covers every block of `BLOCKS` in the Makefile; `make lint-block-<b>`,
 `make test-block-<b>`, `make elab-block-<b>`, `make coverage-block-<b>` and
@@ -81,8 +82,8 @@ the figure was written here.
 |---|---|---|---|
 | throughput | one sample per clock | 3000 outputs in 3000 cycles, 1.000 samples/clock | `make test` (`test-top`, throughput case) |
 | latency adc_valid to out_valid and to trig_pulse | no more than 6 clocks | 5 clocks for every sample of every case (the specification's fixed 5) | `make test` (`test-top`) |
-| accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | 0.646 LSB largest over six filters (`rc6_tau5us`; `butterworth_50k_dc` 0.549, `tone_butterworth_20k` 0.525); guaranteed by the specification's error budget where its bound 0.5 + E is at most 2 LSB (all six cases, the largest bound 1.43 LSB) | `make test` (`test-top`, `tests/shaper/top/accuracy.py`) |
-| timing at 25 MHz | no negative setup or hold slack at the slow and fast corners | after routing and extraction with the kit's nominal rules, `-max` and `-min` delays on every port: setup +6.78 ns (slow), hold +0.155 ns (fast); every net routed, 0 DRC violations | `make pnr-shaper` (2026-12-19) |
+| accuracy against SciPy float64 `sosfilt`, stable filters, outside saturation | within 2 LSB | met within the range the specification guarantees (its bound 0.5 + E at most 2 LSB): 0.646 LSB largest over six filters (`rc6_tau5us`; `butterworth_50k_dc` 0.549, `tone_butterworth_20k` 0.525, whose bound 1.43 LSB is the largest). **Missed beyond it:** 3.26 LSB on `rc6_tau20us` (RC^6, tau = 20 us, bound 3.37 LSB), a known missed target (Known issues) | `make test` (`test-top`, `tests/shaper/top/accuracy.py`) |
+| timing at 25 MHz | no negative setup or hold slack at the slow and fast corners | after routing and extraction with the kit's nominal rules, `-max` and `-min` delays on every port: setup +6.42 ns (slow), hold +0.224 ns (fast), +0.194 ns (slow); every net routed, 0 DRC violations | `make pnr-shaper` (2026-12-19) |
 | code coverage | 90 % lines and branches | 100 % lines (158/158), 100 % branches (78/78), 16/16 cover points | `make coverage` |
 | flop-bit toggle coverage | 90 % | 100 % (1462/1462) | `make coverage` |
 | mutants | 30 one-line faults, each caught | 29 killed at run time, 1 proved equivalent; the top-level bench alone kills 28 | `make mutants`; `make mutants-top` |
@@ -162,16 +163,17 @@ counters' bits 16 to 31).
 
 Released 2026-12-19. What changed from release 1.0 (the same day): 17 guard bits in the internal
 sample instead of 12 (SAMPLE_W 33, ACC_W 62), so the 2 LSB accuracy holds for filters with poles
-near DC (at 12 the reference model's arithmetic errs by 6.00 LSB on `rc6_tau5us`); earliest-arrival (`-min`) port delays of
-their own instead of the 8 ns setup budget, so the port hold checks are real; the kit's nominal
-extraction rules actually used (release 1.0's figures came from the platform's rules file, another
-library's). Figures, each with the make target that measured it:
+near DC within the specification's guaranteed range (at 12 the reference model's arithmetic errs
+by 6.00 LSB on `rc6_tau5us`); earliest-arrival (`-min`) port delays of their own instead of the
+8 ns setup budget, counted from the neighbouring block's clock, so the port hold checks are real;
+the kit's nominal extraction rules actually used (release 1.0's figures came from the platform's
+rules file, another library's). Figures, each with the make target that measured it:
 
 | check | result | measured by |
 |---|---|---|
-| layout to the end | every net routed, 0 detailed-route DRC violations, 0 antenna violations; 53,404 logic cells, 465,653 um^2 (35 % of a 1,160 x 1,160 um core) | `make pnr-shaper` (2026-12-19, `flow/shaper/README.md`) |
-| timing after routing and extraction (kit's nominal OpenRCX rules, named by the extraction log), 40 ns, `-max` and `-min` delays on every port | setup +6.78 ns slow, +29.15 ns fast; hold +0.587 ns slow, +0.155 ns fast; 163 hold buffers from the repair after clock-tree synthesis | `make pnr-shaper` (`flow/report.tcl`, final stage) |
-| gate-level, the layout run's synthesized netlist | Icarus from unknown values: every control output known after reset, 700 cycles as the model; Verilator: all twelve default-set top-level cases as the model (`reset_pulse` with its pulses inside a cycle), latency 5, 1.000 samples/clock | `make gatelevel` |
+| layout to the end | every net routed, 0 detailed-route DRC violations, 0 antenna violations; 53,300 logic cells, 464,687 um^2 (35 % of a 1,160 x 1,160 um core) | `make pnr-shaper` (2026-12-19, `flow/shaper/README.md`) |
+| timing after routing and extraction (kit's nominal OpenRCX rules, named by the extraction log), 40 ns, `-max` and `-min` delays on every port counted from the neighbour's clock (`clk_neighbour`, 0.8 ns latency) | setup +6.42 ns slow, +29.16 ns fast; hold +0.194 ns slow, +0.224 ns fast; 52 hold buffers from the repair after clock-tree synthesis, on input ports | `make pnr-shaper` (`flow/report.tcl`, final stage) |
+| gate-level, the layout run's synthesized netlist | Icarus from unknown values: every control output known after reset, 700 cycles as the model; Verilator: all thirteen default-set top-level cases as the model (`reset_pulse` with its pulses inside a cycle), latency 5, 1.000 samples/clock | `make gatelevel` |
 | throughput, latency, accuracy | 1.000 samples/clock; 5 clocks; 0.646 LSB largest against SciPy `sosfilt` over six filters | `make test` (`test-top`) |
 | proofs | 28 in `make formal` (5 more in `make formal-slow`), loader commit check and discriminator arming among them, each with its SVA twin | `make formal` |
 | coverage | 100 % lines, branches and flop-bit toggles; 16/16 cover points | `make coverage` |
@@ -206,25 +208,36 @@ new guard bits. What remains is in Known issues.
   of that reading.
 - The shaper's worst-case error bound (`tests/shaper/model/reference.py`) sums the impulse
   response over 80 time constants and does not bound the tail beyond.
-- The shaper's 2 LSB accuracy is guaranteed only where the specification's worst-case bound
-  0.5 + E is at most 2 LSB (the sum of the sections' ||g_k||_1 at most 393,216: for instance an
-  RC^6 shaper of unity DC gain up to tau = 14 us, a sixth-order Butterworth low-pass down to
-  16 kHz); a stable filter beyond that range has no guarantee, and the benches run none. With its
+- Missed target, known failing test: the shaper's 2 LSB accuracy holds only where the
+  specification's worst-case bound 0.5 + E is at most 2 LSB (the sum of the sections' ||g_k||_1
+  at most 393,216: for instance an RC^6 shaper of unity DC gain up to tau = 14 us, a sixth-order
+  Butterworth low-pass down to 16 kHz). Beyond that range it is missed: `rc6_tau20us` (RC^6,
+  tau = 20 us, a step of 30000 held 30,000 samples and released) errs by 3.26 LSB against
+  `sosfilt` (bound 3.37 LSB), because in DC steady state every section's rounding error keeps one
+  sign and the error approaches E. `test-top` runs the case, reports it as a known missed target
+  (`TOP_ACCURACY_KNOWN_MISSED`) and fails once it passes. More guard bits move the range (each
+  halves E), they do not remove it. With its
   fixed noise seed the `tone_butterworth_20k` case errs by 1.37 LSB at the former 12 guard bits
   (the reference model's arithmetic at that width), so of the three near-DC cases only
   `rc6_tau5us` (6.00 LSB at 12) and `butterworth_50k_dc` (3.00 LSB) would have failed the old
   width.
-- The port delays' earliest arrivals (`-min`, every block's `constraint.sdc`) are one figure for
-  both corners, taken from the fast corner's Liberty (least flop clock-to-Q 0.166 ns, largest
-  flop hold requirement 0.025 ns, 0.1 ns of skew between two blocks' clock trees); at the slow
-  corner a neighbour's flop has a longer clock-to-Q but its hold requirement reaches 0.84 ns at
-  the library's largest slews, which the output figure does not cover.
+- The port delays (every block's `constraint.sdc`) are one set of figures for both corners, taken
+  at the fast corner, where hold is signed off: the earliest arrivals from the fast Liberty (least
+  flop clock-to-Q 0.166 ns, largest flop hold requirement 0.025 ns, 0.1 ns of skew between two
+  blocks' trees) and the neighbour's clock-tree latency of 0.8 ns from the shaper's own tree
+  (0.80 to 0.83 ns at the fast corner). At the slow corner the shaper's tree is about 2 ns, so the
+  port hold checks there are stricter than the chip on inputs and looser on outputs, and a
+  receiving flop's hold requirement reaches 0.84 ns at the library's largest slews, which the
+  output figure does not cover. The companion blocks' trees are smaller and untried: no companion
+  layout has been run, so their port hold after the clock tree is not shown.
 - A reset pulse that lies between two clock edges is checked by the top-level benches only (the
   `reset_pulse` case of every block): the formal harnesses run with one `rst_n` value per step,
   where such a pulse cannot occur. The benches give the pulse in three ways: the shaper's plays
   the model's one-cycle resets as pulses (`+reset_pulses`); the readout's and trapezoid's read a
   `rst_pulse` column of their vector files; the cfd's, pileup's and baseline's read a
-  `rst_pulses` list of cycles from the case summary.
+  `rst_pulses` list of cycles from the case summary, and each of those three repeats the check of
+  that list against the vectors and the loop that plays a pulse. The two RC^6 case files
+  (`rc6_tau5us`, `rc6_tau20us`) repeat one recipe with other figures.
 - The shaper's discriminator masks `flush` itself although the output stage already does: the
   second mask is invisible at the top level (a mutant there would be equivalent).
 - The gate-level Verilator run replaces the kit's two flop cells with behavioural models: with

@@ -41,8 +41,13 @@ Port delays (every block's `constraint.sdc`): the latest arrival (`-max`) is a f
 on every input and output, the neighbouring block's share of a boundary path; the earliest
 (`-min`) comes from the kit's fast-corner Liberty: 0.066 ns on inputs (the library's least flop
 clock-to-Q, 0.166 ns, less 0.1 ns of clock skew between two blocks' trees) and -0.125 ns on outputs
-(the largest flop hold requirement, 0.025 ns, plus the same skew), so the hold checks on port
-paths are real ones and the flow's hold repair pads them (the shaper's layout: 163 hold buffers).
+(the largest flop hold requirement, 0.025 ns, plus the same skew). Both are counted from a
+virtual clock, `clk_neighbour`, whose 0.8 ns source latency stands for the neighbouring block's
+clock tree at the fast corner, which the chip's clock plan balances with this block's (the
+shaper's tree: 0.80 to 0.83 ns to its flops); `clk` carries the same 0.8 ns as ideal latency until
+the flow builds and propagates its own tree. Without that latency a port path's hold check would
+compare this block's propagated clock against a neighbour's clock at the ideal edge: the output
+checks then keep this block's whole tree delay as margin whatever the layout does.
 
 A layout takes hours and the flow reads the sources at synthesis only; to keep editing while it
 runs, start it on a copy of the tree in a folder of its own (`make -C <copy> pnr-<block>`).
@@ -66,10 +71,9 @@ run.
 | baseline | `flow/baseline/README.md` (`make synth-baseline`, 2026-12-19) | 2 | 4,242 | +18.36 ns / +18.99 ns | +0.158 ns / +0.090 ns |
 
 Layouts (`make pnr-<block>`): the shaper's, 2026-12-19, with 17 guard bits and the present port
-delays and extraction rules: every net routed, no detailed-route DRC violation, +6.78 ns setup at
-the slow corner and +0.155 ns hold at the fast corner after extraction; the hold repair after
-clock-tree synthesis padded 129 endpoints, the port paths among them, with 163 buffers
-(`flow/shaper/README.md`). No other block has been laid out.
+delays and extraction rules: every net routed, no detailed-route DRC violation, +6.42 ns setup at
+the slow corner and +0.224 ns hold at the fast corner after extraction; the hold repair after
+clock-tree synthesis padded 52 input-port paths with 52 buffers (`flow/shaper/README.md`). No other block has been laid out.
 
 ## SRAM macros
 

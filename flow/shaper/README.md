@@ -42,7 +42,10 @@ every section, reported on its own). `make synth-shaper` and `make pnr-shaper` r
   clock-to-Q and chip-level wire, and an earliest arrival (`-min`) from the kit's fast-corner
   Liberty: 0.066 ns on inputs (the library's least flop clock-to-Q, 0.166 ns, less 0.1 ns of skew
   between two blocks' clock trees) and -0.125 ns on outputs (held 0.125 ns after the edge: the
-  largest flop hold requirement, 0.025 ns, plus the same skew); `rst_n` is a false path because it
+  largest flop hold requirement, 0.025 ns, plus the same skew), both counted from the virtual clock
+  `clk_neighbour`, whose 0.8 ns source latency stands for the neighbouring block's clock tree at
+  the fast corner (`clk` carries 0.8 ns as ideal latency until its own tree is built); `rst_n` is
+  a false path because it
   reaches only the two-flop reset synchronizer's asynchronous clears (assertion is untimed,
   release is resynchronized there); the synchronizer's output, which clears every other flop, is
   timed as recovery and removal from its flop.
@@ -54,7 +57,10 @@ corner, every net routed and no router DRC violation.
 
 After synthesis (`make synth-shaper`, 2026-12-19, the netlist of the layout run below; ideal
 clock, no wire parasitics, flop D and enable pins and the outputs only, since the reset net is
-still unbuffered before placement):
+still unbuffered before placement). Reported under the port delays as they were before the
+neighbour's clock latency came in; under the present constraints both clocks carry the same
+0.8 ns before placement, so every slack is the same and every arrival 0.8 ns later (as the
+companion blocks' synthesis showed):
 
 | figure | value |
 |---|---|
@@ -71,28 +77,36 @@ The recovery check of the unbuffered reset net is not part of these figures; it 
 clock tree and the reset buffering, in `make pnr-shaper`.
 
 After layout (`make pnr-shaper`, 2026-12-19, on a copy of the tree in a folder of its own, the
-RTL and flow settings as committed with this file, 8 cores shared with other builds; 66 minutes
-from synthesis to the final report, most of it detailed routing). `flow/report.tcl`'s final-stage
-branch on the routed, filled block with propagated clock and parasitics extracted by OpenRCX with
-the kit's nominal rules (`rules.openrcx.sky130A.nom.calibre`, the file the extraction log names):
+RTL and flow settings as committed with this file, 8 cores shared with a CI run and other builds;
+96 minutes from synthesis to the final report, most of it detailed routing; the synthesized
+netlist is byte for byte the one above). `flow/report.tcl`'s final-stage branch on the routed,
+filled block with propagated clock and parasitics extracted by OpenRCX with the kit's nominal
+rules (`rules.openrcx.sky130A.nom.calibre`, the file the extraction log names):
 
 | figure | value |
 |---|---|
-| routing | every net routed; detailed-route DRC violations 0 (38,660 after the first iteration, 22,013 after the second, 0 after the seventh; then antenna repair of 2 net and 3 pin violations and the route repaired clean again); antenna check 0 net and 0 pin violations |
-| hold repair | after clock-tree synthesis, 129 endpoints short of the 0.15 ns hold margin, worst -1.558 ns, the port paths among them (the 0.066 ns earliest input arrival into a register with no logic in front); 163 hold buffers inserted; none needed after global route |
-| cells | 53,404 logic cells (177,861 tap, fill, decap and diode cells besides); design area 465,653 um^2, 35 % of the core |
-| worst setup, slow corner | slack +6.78 ns, arrival 34.50 ns, 34 cell levels: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[46]` |
-| closing path, section 0, slow corner | slack +11.85 ns, arrival 29.62 ns, 30 cell levels, `active_coef_q[42]` to `state_y1_q[11]` |
-| closing path, section 1, slow corner | slack +12.03 ns, arrival 29.28 ns, 31 cell levels, `active_coef_q[48]` to `state_y1_q[8]` |
-| closing path, section 2, slow corner | slack +11.17 ns, arrival 29.46 ns, 29 cell levels, `active_coef_q[121]` to `state_y1_q[31]` |
-| worst hold, slow corner | slack +0.587 ns (reset synchronizer to an asynchronous clear, removal) |
-| worst setup, fast corner | slack +29.15 ns (`coef_load` to the coefficient-error flag) |
-| worst hold, fast corner | slack +0.155 ns (`coef_commit`, 0.066 ns earliest arrival, through 5 cells into `u_coef_loader.bit_count_q[6]`) |
+| routing | every net routed; detailed-route DRC violations 0 (38,091 after the first iteration, 22,164 after the second, then down to 0; antenna repair of 7 net violations and the route repaired clean again); antenna check 0 net and 0 pin violations |
+| hold repair | after clock-tree synthesis, 52 endpoints short of the 0.15 ns hold margin, worst -0.832 ns, all input ports into a register with no logic in front (the discriminator's setting registers, the ADC sample register); 52 hold buffers inserted; none needed after global route |
+| cells | 53,300 logic cells (177,971 tap, fill, decap and diode cells besides); design area 464,687 um^2, 35 % of the core |
+| worst setup, slow corner | slack +6.42 ns, arrival 34.84 ns, 35 cell levels: the swap marker leaving section 0 (`section_out_swap_s1`) through section 1's pre-term coefficient select, Booth rows, tree and adder into `state_pre_term_q[46]` |
+| closing path, section 0, slow corner | slack +11.76 ns, arrival 29.68 ns, 30 cell levels |
+| closing path, section 1, slow corner | slack +12.44 ns, arrival 28.73 ns, 30 cell levels |
+| closing path, section 2, slow corner | slack +11.69 ns, arrival 29.30 ns, 29 cell levels |
+| worst hold, slow corner | slack +0.194 ns, 3 cell levels: `coef_load` into `u_coef_loader.frame_bad_q` |
+| worst setup, fast corner | slack +29.16 ns (`coef_load` to the s1 swap marker) |
+| worst hold, fast corner | slack +0.224 ns (the reset synchronizer's two flops) |
 | global route (`5_1_grt.log`) | met1 69 % and met2 71 % of their (lowered) resource, met3 52 %, met4 43 %, met5 34 %; no overflow |
 
 So the release checks pass: every net routed, no router DRC violation, no negative setup or hold
 slack at either corner after extraction with the kit's nominal rules, at 40 ns with the `-max` and
-`-min` delays on every port and the one exception.
+`-min` delays on every port, counted from `clk_neighbour`, and the one exception.
+
+An earlier layout of the same RTL and floorplan on the same day, with the `-min` delays counted
+from `clk` at its ideal edge (no neighbour latency), also passed: setup +6.78 ns slow, hold
++0.155 ns fast, 163 hold buffers, every net routed, 0 DRC violations; timed again with the present
+constraints it gave setup +6.78 ns slow and hold +0.225 ns fast. Counted from the ideal edge, an
+output's hold check kept this block's whole clock-tree delay (about 0.8 ns) as margin, and the
+inputs' checks were that much too strict, which the 163 buffers padded.
 
 The 12-guard-bit release (2026-12-19, 1,100 x 1,100 um die) had +9.54 ns setup at the slow corner
 and +0.214 ns hold at the fast corner, with 8 ns as the earliest port arrival and the platform's
