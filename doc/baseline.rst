@@ -26,6 +26,11 @@ pulse is near it:
   entered before it. So the leading edge of a pulse, which comes before its trigger, never
   enters the estimate.
 
+The gate cannot shut the window for good: outside a trigger's hold it refuses at most
+``SHUT_LIMIT`` valid samples in a row, and the last of them restarts the window, which then fills
+again from the samples that follow (Shut limit). So a baseline that moves by more than
+``gate_threshold`` while the estimate is held is followed again within a stated time.
+
 The estimate is a running sum over a window in ``opah_ram_1r1w`` (add the admitted sample,
 subtract the one that leaves), exact for any input: it never wraps and never drifts. There is no
 register bus: the settings are static pins, captured at reset release and on ``flush``. After
@@ -98,6 +103,9 @@ DATA_W         16      8       sample width, 4 .. 16 (two samples fill at most o
 AVG_LOG2_MAX   10      3       largest N, 1 .. 12: the window is 2^N admitted samples, N from 0
 PRE_GUARD_MAX  31      3       largest pre-trigger guard G in clocks, 1 .. 63 (G from 0)
 HOLD_MAX       1023    15      largest hold-off H in clocks, 1 .. 65535 (H from 0)
+SHUT_LIMIT     4096    32      most valid samples in a row the gate may refuse outside a
+                               trigger's hold; at least HOLD_MAX + 2 and PRE_GUARD_MAX + 1, at
+                               most 65536 (Shut limit)
 ============== ======= ======= ================================================================
 
 The reduced set is the one lint, elab, the reduced benches and (where they state so) the proofs
@@ -112,7 +120,9 @@ S_W             DATA_W + AVG_LOG2_MAX            26      11      running sum S a
 DIFF_W          S_W + 1                          27      12      x 2^A - b and the restore sum
 N_W             value_w(AVG_LOG2_MAX)            4       2       working N
 G_W             value_w(PRE_GUARD_MAX)           5       2       working G
-H_W             value_w(HOLD_MAX)                10      4       working H, hold counter
+H_W             value_w(HOLD_MAX)                10      4       working H, hold counter and
+                                                                 trigger-hold counter
+SHUT_W          value_w(SHUT_LIMIT - 1)          12      5       shut counter
 AVG_PIN_W       N_W + 1                          5       3       avg_log2 pin
 GUARD_PIN_W     G_W + 1                          6       3       pre_guard pin
 HOLD_PIN_W      H_W + 1                          11      5       gate_hold pin
@@ -265,8 +275,8 @@ slots of the G clocks before, so the samples withdrawn are exactly those on the 
 t - G .. t for a withdraw in the s1 clock of cycle t's slot. The sample of cycle t - G - 1 is in
 the decision slot in that clock and is already decided.
 
-**Hold.** A withdraw loads the hold counter with H; otherwise a nonzero counter counts down by one
-every clock (gaps included). The slot in s1 is held while the counter is nonzero at the start of
+**Hold.** A withdraw loads the hold counter with H (unless its slot restarts the window: Shut
+limit); otherwise a nonzero counter counts down by one every clock (gaps included). The slot in s1 is held while the counter is nonzero at the start of
 its clock. So samples on the pins in cycles t+1 .. t+H are held; every withdraw restarts the full
 hold (retriggerable), including a self-gating sample inside a hold.
 
@@ -274,6 +284,13 @@ hold (retriggerable), including a self-gating sample inside a hold.
 shift one place every clock; the only change on the way is a withdraw clearing admit. The slot
 leaving the line (entry G, or the s1 slot itself when G = 0, with the withdraw of that clock
 applied) becomes the decision slot s2: its admit mark is final.
+
+**Trigger hold.** Beside the hold counter the gate keeps a trigger-hold counter that only a trigger
+loads: a slot with its trigger loads it with H; otherwise a nonzero value counts down by one every
+clock. A slot is *in a trigger's hold* when that counter is nonzero at the start of its s1 clock:
+the slots of pins cycles t+1 .. t+H after a trigger on cycle t's pins. Both counters are loaded
+with H by a trigger and count down alike, and only the hold counter is loaded by self-gating, so
+the hold counter is never below the trigger-hold counter: a slot in a trigger's hold is held.
 
 **Self-gating, exactly.** The comparison is of the sample entering the line against the baseline
 of the same clock: b is the register that the window loads at every admission edge (Window), so
@@ -336,18 +353,80 @@ cycle after s2::
 (cycle 4). 104, decided in cycle 3, is admitted (S = 200 + 104 - 100) and is the baseline of the
 later s1 clocks (102). The last output is 100 - 102.5 = -2.5, rounded half up to -2.
 
+Shut limit
+----------
+
+Self-gating compares with b, and b moves only at an admission. If the baseline moves by more than
+T while the estimate is held (a DC step, or a drift through a long hold), every later sample would
+self-gate against the old b, withdraw itself and restart the hold, and the window would stay shut
+for good. The gate therefore counts the samples it **refuses** outside a trigger's hold, in a shut
+counter (SHUT_W bits, 0 .. SHUT_LIMIT - 1), in the s1 clock of each slot:
+
+======================================================= ===========================================
+s1 slot                                                 shut counter at the edge ending the clock
+======================================================= ===========================================
+flush acting (and at reset)                             0
+trigger (with or without a sample)                      0
+valid and admitted (admit mark set entering the line)   0
+valid, refused, no trigger, not in a trigger's hold,    counter + 1
+counter below SHUT_LIMIT - 1
+the same, counter at SHUT_LIMIT - 1                     0, and **restart**
+empty, or valid and in a trigger's hold                 holds
+======================================================= ===========================================
+
+A refused slot is a valid one that is not admitted: it self-gates or is held. An empty slot holds
+the counter, so a long ``in_valid`` gap never restarts the window; a slot in a trigger's hold holds
+it too, so a train of triggered pulses never does (the counter is 0 after each trigger).
+
+**Restart.** The SHUT_LIMIT-th refused sample in a row restarts the window at the edge that ends
+its s1 clock, as a capture does (Window: K = 0, S = b = 0, not full), and clears the hold counter
+(the trigger-hold counter is 0 already). The working settings, the line and the samples in flight
+stay: nothing is dropped, the stream goes on without a gap, and the slots in the admission line
+keep their admit marks. The slot in s2 in the restart clock is never an admitted one: the valid
+slots of the last G + 1 clocks are among the refused ones, as SHUT_LIMIT >= PRE_GUARD_MAX + 1. The
+sample of the restart clock itself keeps its verdict (a self-gating one still withdraws the line).
+From the next clock the window is empty: no self-gating, and samples are admitted unless a
+trigger withdraws or holds them; the outputs are unrestored with ``restored_ok`` and
+``baseline_valid`` low until 2^N samples are admitted, exactly as after a capture.
+
+**Bound.** Outside a trigger's hold the gate never refuses more than SHUT_LIMIT valid samples in a
+row. On a channel that is quiet from the first refused sample on (a sample every clock, no
+trigger), with that sample on the pins in cycle p:
+
+============================================ =====================================================
+pins cycles                                  what
+============================================ =====================================================
+p .. p + SHUT_LIMIT - 1                      refused; the last of them restarts the window
+p + SHUT_LIMIT .. p + SHUT_LIMIT + 2^N - 1   admitted: they fill the window, out unrestored
+p + SHUT_LIMIT + 2^N and later               restored (output G + 3 clocks later), against the
+                                             mean of samples that came after the restart
+============================================ =====================================================
+
+The restart comes whatever refused the samples: a baseline step, a drift through a long hold, or a
+pulse without a trigger that keeps the gate shut longer than SHUT_LIMIT samples (its samples more
+than T from b, plus H after the last of them; a triggered pulse counts only what lies beyond its
+trigger's hold). So SHUT_LIMIT should exceed that count for the channel's longest pulse; a restart
+inside a pulse fills the window with the pulse's tail, after which the quiet baseline self-gates
+against that estimate and a second restart comes at most SHUT_LIMIT samples later. The lower end
+HOLD_MAX + 2 keeps one exceeding sample and its hold (at most 1 + H refused samples) from ever
+restarting the window. SHUT_LIMIT is a parameter and not a setting pin: it is a safety net whose
+point is that the shut ends, and one value above the longest pulse serves every setting; at the
+default 4,096 samples (164 us at 25 MHz) it lies above a pulse of 3,000 samples with the largest H.
+
 Window
 ======
 
 **Contents.** The window holds the last min(K, 2^N) admitted samples, K the number admitted since
-the last capture. It is **full** once K >= 2^N; the 2^N-th admission makes it full.
+the last capture or restart (Shut limit). It is **full** once K >= 2^N; the 2^N-th admission makes
+it full.
 
 **Running sum.** At each admission edge (a valid s2 slot with its admit mark, no flush acting)::
 
   S  <-  S + x - x'        x' = the sample admitted 2^N admissions earlier, or 0 while not full
   b  <-  S_new 2^(A-N)     (a left shift by A - N: a multiplexer, no multiply)
 
-In every other clock S and b hold. A capture sets S = b = 0 and K = 0.
+In every other clock S and b hold. A capture or a restart sets S = b = 0 and K = 0, and wins over
+an admission in the same clock (none comes with a restart, Shut limit).
 
 **Widths: exact, never wraps.** After any admission S is the sum of at most 2^N <= 2^A samples,
 each in [-2^(D-1), 2^(D-1) - 1], so S lies in [-2^(D-1+A), (2^(D-1) - 1) 2^A], inside the signed
@@ -397,7 +476,7 @@ Ring and RAM
 ============
 
 The ring holds RING_SAMPLES = 2^A samples in RAM_DEPTH words of two: **ring index** i = k mod 2^A
-for the admission with index k (0, 1, 2, ... since the capture). Word w holds ring indices 2w
+for the admission with index k (0, 1, 2, ... since the capture or restart). Word w holds ring indices 2w
 (bits D-1 .. 0) and 2w + 1 (bits 2D-1 .. D). The leaving sample of admission k is k - 2^N, ring
 index (k - 2^N) mod 2^A, written 2^N >= 1 admissions earlier and overwritten only by admission
 k - 2^N + 2^A >= k; the read-ahead below reads it before its word is overwritten.
@@ -442,8 +521,8 @@ N = 2 after a capture, one admission per row (any clocks apart, at least one)::
   from       .    .    .    .    rd   odd  rd   odd  rd
 
 The read register keeps its word until the next read's data arrives; the odd register changes
-only at an even admission of a full window. Nothing is cleared at a capture but the pointer, the
-fill count and the sums: a word is read only after it was written since the capture, so stale
+only at an even admission of a full window. Nothing is cleared at a capture or restart but the
+pointer, the fill count and the sums: a word is read only after it was written since then, so stale
 words (and the macro's unknown power-up contents) never reach S.
 
 Restore
@@ -519,8 +598,8 @@ Reset
 ``rst_n`` is asynchronous, active low. The reset synchronizer asserts its output at once and
 releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
 asynchronous reset. Asserting ``rst_n`` mid-stream clears everything at once: the line, the hold,
-the window (K, S, b, the pointers and registers), the sticky flags and every output pin. The
-RAM's contents are not reset (the flop array clears its flops, the macro does not); the read rule
+trigger-hold and shut counters, the window (K, S, b, the pointers and registers), the sticky
+flags and every output pin. The RAM's contents are not reset (the flop array clears its flops, the macro does not); the read rule
 above keeps old words from reaching S.
 
 ====== ====================================================================================
@@ -568,6 +647,8 @@ in_trig with a sample                    withdraws the sample and the line (G cl
                                          out_trig with the sample
 in_trig without a sample                 withdraws the line, hold H; no out_trig
 abs(x - b) > T, window full              self-gating: as a trigger, without out_trig
+SHUT_LIMIT-th refused sample in a row,   window restarted (empty, not full), hold cleared; nothing
+no trigger, outside a trigger's hold     dropped; restored_ok low until 2^N admissions (Shut limit)
 trigger or self-gate inside a hold       restarts the hold at H
 window not full                          out_data = x, restored_ok low, no self-gating
 x - b beyond DATA_W                      out_data clamped, out_sat, sat_sticky
@@ -598,10 +679,12 @@ default-width structs as defaults.
   ``settings_guard_pre_guard`` [G_W] (G; the clamped pins in a capture clock),
   ``settings_status_error_s1`` (a clamp in a capture clock).
 
-``opah_baseline_gate`` #(DATA_W, AVG_LOG2_MAX, HOLD_MAX, slot1_t)
+``opah_baseline_gate`` #(DATA_W, AVG_LOG2_MAX, HOLD_MAX, SHUT_LIMIT, slot1_t)
   in: input_gate_slot_s1, input_all_flush_s1, settings_gate_threshold, settings_gate_hold,
   window_gate_full, window_gate_baseline [S_W]. out: ``gate_guard_withdraw_s1``,
-  ``gate_guard_admit_s1``. State: the hold counter (H_W bits), 0 at reset and flush.
+  ``gate_guard_admit_s1``, ``gate_window_restart_s1`` (the shut limit's restart, in the s1 clock
+  of the refused sample that reaches it). State: the hold counter and the trigger-hold counter
+  (H_W bits each), the shut counter (SHUT_W bits), all 0 at reset and flush.
 
 ``opah_baseline_guard`` #(DATA_W, PRE_GUARD_MAX, slot1_t, slot2_t)
   in: input_guard_slot_s1, input_all_flush_s1, gate_guard_withdraw_s1, gate_guard_admit_s1,
@@ -609,7 +692,7 @@ default-width structs as defaults.
   PRE_GUARD_MAX entries of slot2_t, emptied at reset and flush; s2 emptied the same.
 
 ``opah_baseline_window`` #(DATA_W, AVG_LOG2_MAX)
-  in: input_all_flush_s1 (restart), settings_window_avg_log2, guard_window_admit_s2 (s2 valid and
+  in: input_all_flush_s1 and gate_window_restart_s1 (either restarts), settings_window_avg_log2, guard_window_admit_s2 (s2 valid and
   admit), guard_window_data_s2. out: ``window_all_full``, ``window_all_sum`` [S_W] (S),
   ``window_all_baseline`` [S_W] (b). State: write pointer (A bits), fill flag, combining
   register, two history registers, read register, odd register, S, b; one
@@ -635,6 +718,11 @@ Choices this document makes
 * The hold is retriggerable: every withdraw restarts it at H.
 * Withdrawn and held samples are still output, restored; only their admission is refused.
 * Every capture restarts the window, and a flush drops the samples in flight (Flush gives why).
+* The gate's lock is ended by restarting the window after SHUT_LIMIT refused samples in a row
+  outside a trigger's hold, not by comparing with something that follows the input: a pulse's
+  tail moves slowly too, and a comparison that followed it would let the tail into the estimate.
+  The restart drops nothing and sends the stream on unrestored, with restored_ok low, until the
+  window is full again.
 * baseline_value is b = S 2^(A-N) in every clock, also while filling; baseline_valid and
   baseline_value are aligned with the outputs, not with the window's newest state.
 * One clear point for both sticky flags, the edge after s1.
@@ -663,6 +751,12 @@ bit-exact            every output every cycle equal to the      ``test-baseline-
 baseline deviation   the largest abs(baseline_value - true      ``test-baseline-top``, drift
                      baseline) in the drift cases, printed      cases, beside the model's figure
                      beside the model's (equal)
+recovery             after a baseline step and after a drift    ``test-baseline-top``, shut_step
+                     through a long hold, admissions resume     and shut_drift, from the design's
+                     and every sample from the Shut limit's     outputs
+                     bound on (SHUT_LIMIT + 2^N samples after
+                     the first refused one) is restored, with
+                     abs(out_data) <= T
 coverage             >= 90 % of the RTL's lines and branches    ``make coverage``
 control properties   complete proofs                            ``make formal``
 synthesis            once, with the macros: cells, macros,      ``make synth-baseline``
@@ -682,11 +776,17 @@ test-baseline-window     ``opah_baseline_window`` at the reduced set and at DATA
                          last 2^N admitted samples, b = S 2^(A-N), full at the 2^N-th admission;
                          every N; admissions every clock, every other clock and random; long
                          runs of full scale of both signs; restart mid-stream with a new N;
-                         reset; the RAM checker on
+                         restart by the gate (gate_window_restart_s1) with the window full and
+                         filling, and in the clock of an admission (the restart wins); reset;
+                         the RAM checker on
 test-baseline-gate       ``opah_baseline_gate``: withdraw by trigger with and without a sample,
                          self-gating at abs(x 2^A - b) = T 2^A (not gated) and one LSB of b
                          beyond, both signs, T = 0 and all ones, full low; hold 0, 1, HOLD_MAX,
-                         retrigger inside a hold, gaps during a hold; flush
+                         retrigger inside a hold, gaps during a hold; flush; the shut counter:
+                         refused runs of SHUT_LIMIT - 1 (no restart) and SHUT_LIMIT (restart,
+                         hold cleared), with gaps inside, cleared by an admission and by a
+                         trigger, not counted inside a trigger's hold (a hold of H at its
+                         maximum), self-gated and held refusals mixed; the trigger-hold counter
 test-baseline-guard      ``opah_baseline_guard``: every G, withdraw of a full line, of a line
                          with gaps, in consecutive clocks; the decision slot G clocks after s1;
                          flush; reset
@@ -717,12 +817,23 @@ Top-level cases (``tests/baseline/cases``, fixed seeds; BASELINE_VECTOR_CASES):
   G and H at 0 and their maximum, T at 0 and all ones; config_error;
 * status_race: status_clear in the cycle that lands a saturation and a clamp, and one before;
 * random: random settings, baselines, pulses, triggers, gaps, flushes, resets and status_clear on
-  fixed seeds.
+  fixed seeds;
+* shut_step: N = 4, T = 30, H = 20, G = 4 (scaled down at the reduced set), a baseline at 0 with
+  Gaussian noise of sigma 2 for 400 samples, then a step to 120 (4 T) held for 29,600 samples:
+  every sample after the step self-gates against the old estimate until the shut limit restarts
+  the window; passes only if admissions resume and every output from the bound on is restored
+  within T of zero;
+* shut_drift: N = 4, T = 30, H = HOLD_MAX, G = 4; the baseline rises by 0.05 LSB a clock from
+  sample 400, a pulse of 10,000 LSB (decay 20 clocks) starts at sample 450 with in_trig on sample
+  453, and during the hold the baseline moves by more than T; the same pass rule, the bound counted
+  from the first sample after the trigger's hold.
 
 Checkers (``tests/baseline/checkers``, bound by ``bind``): the RAM wrapper's (never read the
 address written in the same clock); the window's (S equals the sum of its reference window at the
 reduced set, reads only at even and writes only at odd admissions); the gate's (the hold counter
-never above H, a withdraw loads H); the guard's (s2 is the s1 slot of G clocks earlier with its
+never above H, a withdraw loads H unless it restarts the window, the hold counter never below the
+trigger-hold counter, the shut counter never above SHUT_LIMIT - 1, a restart only at the
+SHUT_LIMIT-th refused sample in a row outside a trigger's hold, counted by the checker); the guard's (s2 is the s1 slot of G clocks earlier with its
 admit mark cleared by any withdraw in between); the top's (out_valid is in_valid G + 3 clocks
 earlier unless a flush or reset dropped it; restored_ok only with out_valid and baseline_valid;
 out_trig and out_admitted only with out_valid; outputs quiet in reset).
@@ -751,6 +862,11 @@ cp_self_gate           a self-gating sample
 cp_self_gate_equal     abs(x 2^A - b) = T 2^A exactly, full window: not gated
 cp_retrigger           a withdraw while the hold counter is nonzero
 cp_hold_max            a hold of HOLD_MAX that runs out
+cp_shut_restart        the shut limit restarts a full window
+cp_shut_clear_admit    an admission clears a nonzero shut counter
+cp_shut_clear_trigger  a trigger clears a nonzero shut counter
+cp_shut_gap            an empty slot while the shut counter is nonzero (it holds)
+cp_shut_in_trig_hold   a refused valid sample inside a trigger's hold (not counted)
 cp_sat_high            out_sat at the top end
 cp_sat_low             out_sat at the bottom end
 cp_round_half_pos      q rounds an exact half, x - b > 0
@@ -778,6 +894,11 @@ each property also concurrent SVA in the top checker):
   rst_n is high in cycles t - 2 through t + G + 3 and flush is low in cycles t through t + G + 1
   (G the pre_guard in force at the sample's s1 clock); out_valid is low in every other cycle
   (``opah_baseline``, reduced set).
+* **shut bound**: the harness counts, from the gate's inputs and outputs alone, the valid s1 slots
+  refused in a row outside a trigger's hold (its own trigger-hold count from the slots' triggers
+  and H); the count never exceeds SHUT_LIMIT, ``gate_window_restart_s1`` is high exactly at the
+  SHUT_LIMIT-th, and the slot after a restart is admitted unless it has a trigger or a flush acts
+  (``opah_baseline_gate``, reduced set and smaller limits, stated).
 
 Vector files
 ------------
@@ -795,13 +916,19 @@ model and writes ``$(BUILD)/baseline/vectors/`` (defaults) and
   baseline_value sat_sticky config_error. Inputs are driven just after the rising edge that starts
   the cycle; outputs are expected just before the next rising edge. Lines starting with ``#`` are
   comments: the generator, the case, the parameters (``# params DATA_W=.. AVG_LOG2_MAX=..
-  PRE_GUARD_MAX=.. HOLD_MAX=..``), the ``# SUMMARY`` line and the field names
+  PRE_GUARD_MAX=.. HOLD_MAX=.. SHUT_LIMIT=..``), the ``# SUMMARY`` line and the field names
   (``# fields rst_n in_data ...``).
 * ``<case>.sum``: the SUMMARY line, ``SUMMARY <case> key=value ...``, with at least: cycles,
   samples (out_valid cycles), admitted, restored (restored_ok cycles), saturated,
   ``latency=<min>..<max>`` (out_valid cycle minus in_valid cycle minus G over every sample that
   is output; 3..3), ``guard=<min>..<max>`` (G of those samples), ``max_baseline_dev=<LSB>`` (four
-  decimals) in the drift cases and ``max_baseline_dev=none`` in the others.
+  decimals) in the drift cases and ``max_baseline_dev=none`` in the others, and
+  ``recover_from=<cycle> recover_band=<LSB>`` in the shut cases (``none`` in the others): the pins
+  cycle from which, by the Shut limit's bound, every sample must be restored, counted from the
+  case's own inputs (the first refused sample plus SHUT_LIMIT + 2^N), and T. The bench requires,
+  from the design's outputs, that every output sample whose input was on the pins in that cycle
+  or later has restored_ok high and abs(out_data) <= recover_band, that there is at least one,
+  and that out_admitted is high for at least one of them.
 * ``<case>.ref`` (drift cases only; the bench requires it exactly when max_baseline_dev is not
   none): one line per output sample, in order (one per cycle with out_valid high in the .vec;
   ``#`` lines are comments): the injected true baseline at the cycle that sample was on the pins,
