@@ -595,7 +595,8 @@ loses the same samples everywhere.
 Reset
 =====
 
-``rst_n`` is asynchronous, active low. The reset synchronizer asserts its output at once and
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
+the reset synchronizer asserts its output at once and
 releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
 asynchronous reset. Asserting ``rst_n`` mid-stream clears everything at once: the line, the hold,
 trigger-hold and shut counters, the window (K, S, b, the pointers and registers), the sticky

@@ -17,10 +17,11 @@ keeps the rate and live-time figures a spectroscopy system reports. A trigger is
 when another trigger came at most PRE_WINDOW clocks before it or comes at most POST_WINDOW
 clocks after it. An external ``veto`` (preamplifier reset, inhibit) makes the clocks it is high
 **dead**, and the hold-off clocks after it; a trigger on a dead clock is **vetoed**. Each trigger
-gets exactly one decision, in trigger order, POST_WINDOW + 4 clocks after it was on the pins:
+gets at most one decision, exactly one unless a flush or reset drops it (Restart), in trigger
+order, POST_WINDOW + 4 clocks after it was on the pins:
 ``decision_valid`` with ``decision_pileup``, ``decision_vetoed`` and the trigger's 48-bit stamp.
-Six saturating counters on pins give real time, live time, input triggers, accepted, piled up and
-vetoed.
+Six saturating counters on pins give real time, live time, decided triggers, accepted, piled up
+and vetoed.
 
 Block diagram::
 
@@ -462,7 +463,8 @@ Trigger 17 is accepted although the dropped 16 lay one clock before it.
 Reset
 =====
 
-``rst_n`` is asynchronous, active low. The reset synchronizer asserts its output at once and
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
+the reset synchronizer asserts its output at once and
 releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
 asynchronous reset. Asserting ``rst_n`` mid-stream clears everything at once: the history, the
 line's read side, the hold-off, the pending decisions (dropped, counted nowhere), the counters and

@@ -534,15 +534,16 @@ high two clocks running.
 Reset, flush, status
 ====================
 
-``rst_n`` is asynchronous, active low. The reset synchronizer asserts its output at once and
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
+the reset synchronizer asserts its output at once and
 releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
 asynchronous reset. Asserting ``rst_n`` mid-stream clears all state, flags and output pins at
 once, within the clock. No flop relies on an initial value.
 
-Release timing: if ``rst_n`` rises between edges r-1 and r and stays high (a pulse that lies
-between those two edges included), the block's flops leave reset after edge r+1; the first inputs
-captured are those on the pins in cycle r+1, captured at edge r+2. Every output is at its reset
-value (0) up to and including cycle r+1.
+Release timing: if ``rst_n`` rises between edges r-1 and r and stays high (a pulse of at least
+5 ns that lies between those two edges included), the block's flops leave reset after edge r+1;
+the first inputs captured are those on the pins in cycle r+1, captured at edge r+2. Every output
+is at its reset value (0) up to and including cycle r+1.
 
 ``status_clear`` high in cycle c clears ``sat_sticky`` and ``coef_error`` at edge c+1; a new set
 event at the same edge wins over the clear. A rejected or refused commit or a refused load in cycle

@@ -12,7 +12,7 @@ at reset release and on flush.
 | readout | `opah_readout` | `doc/readout.rst` | zero-suppressing readout buffer: keeps PRE samples before and POST after each trigger in a ring of SRAM macro tiles, extends the window on retriggers up to MAX_EVENT, drops whole events when the host reads too slowly, and streams each event (header, 48-bit stamp, samples two a word) over a back-pressured 32-bit interface |
 | trapezoid | `opah_trapezoid` | `doc/trapezoid.rst` | trapezoidal energy filter with pole-zero correction (recursive form after Jordanov and Knoll), exact modular accumulators, output scaling with saturation, and the energy taken at a programmable peaking delay after each trigger |
 | cfd | `opah_cfd` | `doc/cfd.rst` | constant-fraction timing discriminator: c(n) = f x(n) - x(n-D), arming, crossing and window, and the sub-sample time from a pipelined non-restoring divider that takes a new crossing every clock |
-| pileup | `opah_pileup` | `doc/pileup.rst` | pile-up rejector: one decision per trigger (piled up when another trigger lies within PRE_WINDOW before or POST_WINDOW after it, vetoed while `veto` or its hold-off is on) with the trigger's 48-bit stamp, POST_WINDOW + 4 clocks after the trigger; a per-clock record line gives the fixed latency; real time, live time and the trigger counts on saturating counters |
+| pileup | `opah_pileup` | `doc/pileup.rst` | pile-up rejector: one decision per trigger not dropped by a flush or reset (piled up when another trigger lies within PRE_WINDOW before or POST_WINDOW after it, vetoed while `veto` or its hold-off is on) with the trigger's 48-bit stamp, POST_WINDOW + 4 clocks after the trigger; a per-clock record line gives the fixed latency; real time, live time and the trigger counts on saturating counters |
 | baseline | `opah_baseline` | `doc/baseline.rst` | baseline restorer: the exact mean of the last 2^N admitted samples (a running sum over a window of SRAM macro tiles), admission gated by trigger hold, self-gating on abs(x - baseline) and a PRE_GUARD-deep line from which a trigger withdraws the samples before it; the restored sample rounded half up and saturated, PRE_GUARD + 3 clocks after its input |
 
 Shared units, listed in the file list of every block that uses them: `opah_reset_sync`,
@@ -124,7 +124,7 @@ the figure was written here.
 
 | target | requirement | last measured | measured by |
 |---|---|---|---|
-| one decision per trigger, in order | exactly one | 16,438 + 5,032 triggers decided once each in trigger order over 21 cases at the default and the reduced set; every trigger dropped by a flush or a reset as the model's trigger list | `make test` (`test-pileup-top`) |
+| one decision per trigger not dropped by a flush or reset, in order | exactly one | 16,438 + 5,032 triggers decided once each in trigger order over 21 cases at the default and the reduced set; every trigger dropped by a flush or a reset as the model's trigger list | `make test` (`test-pileup-top`) |
 | decision latency | fixed, POST_WINDOW plus a small constant | POST + 4 clocks for every decision (4 to 1,027 clocks at the defaults), measured from the trigger's pins cycle | `make test` (`test-pileup-top`) |
 | decisions and counters exact | every output every cycle as the model | all 21 cases at both sets, also against the rules rebuilt from the pins by the bench | `make test` (`test-pileup-top`) |
 | accepted fraction, random trigger trains | printed beside the model's | 0.7987, 0.3249, 0.0297 of the non-vetoed decisions at p = 0.02, 0.1, 0.3 a clock (model the same; (1 - p)^(PRE + POST) 0.8171, 0.3487, 0.0282) | `make test` (`test-pileup-top`) |

@@ -103,7 +103,7 @@ Not in either list: the multiply-add at 4x6 (`mac_4x6`, 14 rows of 12 bits in on
   disc_arming.ports checks trig_pulse alone.
 - Reset is one value per step: with `async2sync`, rst_n low in a step clears the flops in that step
   and holds them at the edge that ends it. A reset pulse that starts and ends between two clock
-  edges, which the specification allows (it sets no least reset width), has no trace here: rst_n
+  edges, which the specification allows (at least 5 ns low), has no trace here: rst_n
   cannot be low inside a step and high at its edge. The harnesses' own views of reset (`rst_n_d1_q`,
   `rst_n_d2_q`, `rst_n_hist_q`, `edge_ran`, `capture_ok`, `released`) read rst_n once a step, as the
   bound checkers once read it at the clock edges; within this model they are right, and no harness
