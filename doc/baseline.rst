@@ -105,7 +105,7 @@ PRE_GUARD_MAX  31      3       largest pre-trigger guard G in clocks, 1 .. 63 (G
 HOLD_MAX       1023    15      largest hold-off H in clocks, 1 .. 65535 (H from 0)
 SHUT_LIMIT     4096    32      most valid samples in a row the gate may refuse outside a
                                trigger's hold; at least HOLD_MAX + 2 and PRE_GUARD_MAX + 1, at
-                               most 65536 (Shut limit)
+                               most 2^20 (Shut limit)
 ============== ======= ======= ================================================================
 
 The reduced set is the one lint, elab, the reduced benches and (where they state so) the proofs
@@ -382,9 +382,13 @@ it too, so a train of triggered pulses never does (the counter is 0 after each t
 its s1 clock, as a capture does (Window: K = 0, S = b = 0, not full), and clears the hold counter
 (the trigger-hold counter is 0 already). The working settings, the line and the samples in flight
 stay: nothing is dropped, the stream goes on without a gap, and the slots in the admission line
-keep their admit marks. The slot in s2 in the restart clock is never an admitted one: the valid
-slots of the last G + 1 clocks are among the refused ones, as SHUT_LIMIT >= PRE_GUARD_MAX + 1. The
-sample of the restart clock itself keeps its verdict (a self-gating one still withdraws the line).
+keep their admit marks. The slot in s2 in the restart clock is never an admitted one. It was in
+s1 G + 1 clocks before the restart, and the run of SHUT_LIMIT >= PRE_GUARD_MAX + 1 refusals spans at
+least G + 1 clocks, so the slot is inside the run (a gap or a refused sample) or, when the run
+spans exactly G + 1 clocks, the slot just before it. That slot is empty, a trigger's (withdrawn),
+held in a trigger's hold, or admitted into the line; in the last case the run's first sample,
+refused with the hold at 0 and no trigger, self-gated and withdrew it from the line. The sample of the
+restart clock itself keeps its verdict (a self-gating one still withdraws the line).
 From the next clock the window is empty: no self-gating, and samples are admitted unless a
 trigger withdraws or holds them; the outputs are unrestored with ``restored_ok`` and
 ``baseline_valid`` low until 2^N samples are admitted, exactly as after a capture.
