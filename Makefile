@@ -24,7 +24,7 @@ readout_REDUCED := DATA_W=8 BUF_SAMPLES=64 PRE_MAX=7 POST_MAX=15 MAX_EVENT=32 DE
 trapezoid_REDUCED := DATA_W=8 RISE_MAX=8 FLAT_MAX=8 DECAY_W=12 DECAY_FRAC=4 ENERGY_W=12 PEAK_MAX=31
 cfd_REDUCED := DATA_W=8 DELAY_MAX=4 FRACTION_W=4 FINE_W=4 WINDOW_MAX=15 MISSED_W=4 TIME_W=48
 pileup_REDUCED := WINDOW_MAX=15 HOLDOFF_MAX=15 COUNT_W=6 TIME_W=48
-baseline_REDUCED := DATA_W=8 AVG_LOG2_MAX=3 PRE_GUARD_MAX=3 HOLD_MAX=15
+baseline_REDUCED := DATA_W=8 AVG_LOG2_MAX=3 PRE_GUARD_MAX=3 HOLD_MAX=15 SHUT_LIMIT=32
 
 # Simulation models of hard macros a block instantiates, read by lint and elab after its sources
 # (the layout flow takes the kit's views instead).

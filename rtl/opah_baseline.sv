@@ -6,6 +6,7 @@ module opah_baseline #(
     parameter  int AVG_LOG2_MAX  = opah_baseline_pkg::AVG_LOG2_MAX_DEFAULT,
     parameter  int PRE_GUARD_MAX = opah_baseline_pkg::PRE_GUARD_MAX_DEFAULT,
     parameter  int HOLD_MAX      = opah_baseline_pkg::HOLD_MAX_DEFAULT,
+    parameter  int SHUT_LIMIT    = opah_baseline_pkg::SHUT_LIMIT_DEFAULT,
     localparam int S_W           = opah_baseline_pkg::s_w(DATA_W, AVG_LOG2_MAX),
     localparam int AVG_PIN_W     = opah_baseline_pkg::pin_w(AVG_LOG2_MAX),
     localparam int GUARD_PIN_W   = opah_baseline_pkg::pin_w(PRE_GUARD_MAX),
@@ -59,6 +60,12 @@ module opah_baseline #(
   if ((HOLD_MAX < 1) || (HOLD_MAX > 65535)) begin : g_hold_check
     $error("opah_baseline: HOLD_MAX must be 1 to 65535");
   end
+  // Above one exceeding sample and its hold, and above the admission line, so that the decision
+  // slot of a restart clock is never an admitted one.
+  if ((SHUT_LIMIT < HOLD_MAX + 2) || (SHUT_LIMIT < PRE_GUARD_MAX + 1) ||
+      (SHUT_LIMIT > 1048576)) begin : g_shut_check
+    $error("opah_baseline: SHUT_LIMIT must be HOLD_MAX + 2 and PRE_GUARD_MAX + 1 to 1048576");
+  end
 
   typedef struct packed {
     logic                     valid;
@@ -84,6 +91,7 @@ module opah_baseline #(
   logic                       settings_status_error_s1;
   logic                       gate_guard_withdraw_s1;
   logic                       gate_guard_admit_s1;
+  logic                       gate_window_restart_s1;
   slot2_t                     guard_all_slot_s2;
   logic                       window_all_full;
   logic signed [     S_W-1:0] window_all_sum;
@@ -138,6 +146,7 @@ module opah_baseline #(
       .DATA_W      (DATA_W),
       .AVG_LOG2_MAX(AVG_LOG2_MAX),
       .HOLD_MAX    (HOLD_MAX),
+      .SHUT_LIMIT  (SHUT_LIMIT),
       .slot1_t     (slot1_t)
   ) u_gate (
       .clk                    (clk),
@@ -149,7 +158,8 @@ module opah_baseline #(
       .window_gate_full       (window_all_full),
       .window_gate_baseline   (window_all_baseline),
       .gate_guard_withdraw_s1 (gate_guard_withdraw_s1),
-      .gate_guard_admit_s1    (gate_guard_admit_s1)
+      .gate_guard_admit_s1    (gate_guard_admit_s1),
+      .gate_window_restart_s1 (gate_window_restart_s1)
   );
 
   opah_baseline_guard #(
@@ -175,6 +185,7 @@ module opah_baseline #(
       .clk                     (clk),
       .rst_n                   (reset_all_rst_n),
       .input_all_flush_s1      (input_all_flush_s1),
+      .gate_window_restart_s1  (gate_window_restart_s1),
       .settings_window_avg_log2(settings_window_avg_log2),
       .guard_window_admit_s2   (guard_all_slot_s2.valid & guard_all_slot_s2.admit),
       .guard_window_data_s2    (guard_all_slot_s2.data),

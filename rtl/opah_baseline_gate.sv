@@ -1,10 +1,13 @@
 // opah_baseline_gate: the admission gate of the s1 slot. A trigger, or a valid sample that differs
 // from the baseline by more than T while the window is full, withdraws the slot and the line and
-// loads the hold counter with H; a slot is admitted unless withdrawn or held.
+// loads the hold counter with H; a slot is admitted unless withdrawn or held. The SHUT_LIMIT-th
+// valid sample in a row refused outside a trigger's hold restarts the window and clears the hold,
+// so the gate cannot keep the window shut for good.
 module opah_baseline_gate #(
     parameter  int  DATA_W       = opah_baseline_pkg::DATA_W_DEFAULT,
     parameter  int  AVG_LOG2_MAX = opah_baseline_pkg::AVG_LOG2_MAX_DEFAULT,
     parameter  int  HOLD_MAX     = opah_baseline_pkg::HOLD_MAX_DEFAULT,
+    parameter  int  SHUT_LIMIT   = opah_baseline_pkg::SHUT_LIMIT_DEFAULT,
     parameter  type slot1_t      = opah_baseline_pkg::slot1_t,
     localparam int  S_W          = opah_baseline_pkg::s_w(DATA_W, AVG_LOG2_MAX),
     localparam int  H_W          = opah_baseline_pkg::value_w(HOLD_MAX)
@@ -18,13 +21,22 @@ module opah_baseline_gate #(
     input  logic                     window_gate_full,
     input  logic signed [   S_W-1:0] window_gate_baseline,
     output logic                     gate_guard_withdraw_s1,
-    output logic                     gate_guard_admit_s1
+    output logic                     gate_guard_admit_s1,
+    output logic                     gate_window_restart_s1
 );
 
   // x 2^A - b lies in +-(2^DATA_W - 1) 2^A: one bit above S_W; the comparisons against +-T 2^A
   // are one bit wider again, so neither wraps.
   localparam int DIFF_W = S_W + 1;
   localparam int CMP_W = S_W + 2;
+  // The shut counter holds 0 .. SHUT_LIMIT - 1 refused samples.
+  localparam int SHUT_W = opah_baseline_pkg::value_w(SHUT_LIMIT - 1);
+
+  // One exceeding sample and its hold (at most HOLD_MAX + 1 refusals) never restart the window;
+  // the shut counter stays within 20 bits.
+  if ((SHUT_LIMIT < HOLD_MAX + 2) || (SHUT_LIMIT > 1048576)) begin : g_shut_check
+    $error("opah_baseline_gate: SHUT_LIMIT must be HOLD_MAX + 2 to 1048576");
+  end
 
   logic signed [   S_W-1:0] gate_sample_scaled_s1;
   logic signed [DIFF_W-1:0] gate_diff_s1;
@@ -34,6 +46,12 @@ module opah_baseline_gate #(
   logic                     gate_self_s1;
   logic        [   H_W-1:0] gate_hold_q;
   logic                     gate_hold_active;
+  logic        [   H_W-1:0] gate_trig_hold_q;
+  logic                     gate_trig_hold_active;
+  logic        [SHUT_W-1:0] gate_shut_count_q;
+  logic                     gate_shut_last;
+  logic                     gate_shut_refused_s1;
+  logic                     gate_shut_clear_s1;
 
   // abs(x - S / 2^N) > T exactly, written as abs(x 2^A - b) > T 2^A with b = S 2^(A-N).
   assign gate_sample_scaled_s1 = {input_gate_slot_s1.data, {AVG_LOG2_MAX{1'b0}}};
@@ -51,16 +69,57 @@ module opah_baseline_gate #(
   assign gate_guard_admit_s1 = input_gate_slot_s1.valid & ~gate_guard_withdraw_s1 &
       ~gate_hold_active;
 
-  // The hold counts clocks, not samples; every withdraw restarts it at H.
+  // The hold counts clocks, not samples; every withdraw restarts it at H. A restart of the window
+  // clears it, so the samples after the restart fill the empty window.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gate_hold_q <= '0;
     end else if (input_all_flush_s1) begin
       gate_hold_q <= '0;
+    end else if (gate_window_restart_s1) begin
+      gate_hold_q <= '0;
     end else if (gate_guard_withdraw_s1) begin
       gate_hold_q <= settings_gate_hold;
     end else if (gate_hold_active) begin
       gate_hold_q <= gate_hold_q - H_W'(1);
+    end
+  end
+
+  // The hold a trigger started: a triggered pulse's refusals end with its hold of at most H
+  // clocks, so they never count towards the shut limit.
+  assign gate_trig_hold_active = (gate_trig_hold_q != '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_trig_hold_q <= '0;
+    end else if (input_all_flush_s1) begin
+      gate_trig_hold_q <= '0;
+    end else if (input_gate_slot_s1.trig) begin
+      gate_trig_hold_q <= settings_gate_hold;
+    end else if (gate_trig_hold_active) begin
+      gate_trig_hold_q <= gate_trig_hold_q - H_W'(1);
+    end
+  end
+
+  // The shut counter counts valid samples refused in a row outside a trigger's hold; empty slots
+  // and slots inside a trigger's hold leave it as it is. A trigger or an admission ends the run,
+  // and the SHUT_LIMIT-th refusal restarts the window instead of counting on.
+  assign gate_shut_last = (gate_shut_count_q == SHUT_W'(SHUT_LIMIT - 1));
+  assign gate_shut_refused_s1 = input_gate_slot_s1.valid & ~gate_guard_admit_s1 &
+      ~input_gate_slot_s1.trig & ~gate_trig_hold_active;
+  assign gate_window_restart_s1 = gate_shut_refused_s1 & gate_shut_last & ~input_all_flush_s1;
+  assign gate_shut_clear_s1 = input_gate_slot_s1.trig | gate_guard_admit_s1 |
+      gate_window_restart_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gate_shut_count_q <= '0;
+    end else if (input_all_flush_s1) begin
+      gate_shut_count_q <= '0;
+    end else if (gate_shut_clear_s1) begin
+      gate_shut_count_q <= '0;
+    end else if (gate_shut_refused_s1) begin
+      gate_shut_count_q <= gate_shut_count_q + SHUT_W'(1);
     end
   end
 

@@ -9,6 +9,8 @@ package opah_baseline_pkg;
   localparam int AVG_LOG2_MAX_DEFAULT = 10;
   localparam int PRE_GUARD_MAX_DEFAULT = 31;
   localparam int HOLD_MAX_DEFAULT = 1023;
+  // 164 us at 25 MHz: above a 3,000-sample pulse without a trigger and the largest hold after it.
+  localparam int SHUT_LIMIT_DEFAULT = 4096;
 
   // Input stage, decision slot and output registers: out_valid follows in_valid by G + 3 clocks.
   localparam int LATENCY_EXTRA = 3;

@@ -9,8 +9,9 @@ module opah_baseline_window #(
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
-    // Restarts the window empty; the RAM keeps its words.
+    // A flush, or the gate's shut limit, restarts the window empty; the RAM keeps its words.
     input  logic                     input_all_flush_s1,
+    input  logic                     gate_window_restart_s1,
     // 0 .. AVG_LOG2_MAX, changed only together with a restart or a reset
     input  logic        [   N_W-1:0] settings_window_avg_log2,
     input  logic                     guard_window_admit_s2,
@@ -40,6 +41,7 @@ module opah_baseline_window #(
   logic signed [       S_W-1:0] window_sum_q;
   logic signed [       S_W-1:0] window_baseline_q;
 
+  logic                         window_restart_s1;
   logic                         window_admit;
   logic                         window_ptr_even;
   logic        [           A:0] window_size;
@@ -61,7 +63,8 @@ module opah_baseline_window #(
   logic signed [       S_W-1:0] window_baseline_next;
 
   // A restart wins over an admission in the same clock.
-  assign window_admit = guard_window_admit_s2 & ~input_all_flush_s1;
+  assign window_restart_s1 = input_all_flush_s1 | gate_window_restart_s1;
+  assign window_admit = guard_window_admit_s2 & ~window_restart_s1;
   assign window_ptr_even = ~window_wr_ptr_q[0];
 
   // 2^N and the pointer values it sets; the pointer is the admission index k modulo 2^A.
@@ -178,7 +181,7 @@ module opah_baseline_window #(
       window_full_q     <= 1'b0;
       window_sum_q      <= '0;
       window_baseline_q <= '0;
-    end else if (input_all_flush_s1) begin
+    end else if (window_restart_s1) begin
       window_wr_ptr_q   <= '0;
       window_full_q     <= 1'b0;
       window_sum_q      <= '0;
