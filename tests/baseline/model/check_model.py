@@ -4,8 +4,8 @@ pins-cycle terms, the window as a plain list of the admitted samples, its mean a
 fraction, the restored value by rounding that fraction half up; mapped to cycles by the fixed
 latency, the flush and reset rules and the sticky-flag rule), the derived constants and the
 extreme windows, the rounding and self-gating formulas against exact rationals, the window unit
-against a plain sum, the specification's cycle tables, and random sessions. Exits non-zero on
-failure."""
+against a plain sum, the specification's cycle tables, the shut limit (its counter table, the
+Bound table and the counter's rules), and random sessions. Exits non-zero on failure."""
 
 import math
 import sys
@@ -44,7 +44,11 @@ def full_pins(params, line):
 # whose admission landed by the s1 clock of t (samples up to t - 2 - G); t withdraws when it has
 # a trigger or, with the window full, abs(x - mean) > T; t is held when a withdraw came in
 # t - H .. t - 1; t is admitted when valid, neither withdrawn nor held, and no withdraw comes in
-# t .. t + G. Every sample is restored against the window of the samples admitted before it, and
+# t .. t + G. The shut limit counts the valid samples refused in a row since the segment's start,
+# the last trigger or the last sample taken (neither withdrawn nor held in its own clock), not
+# counting those within H after a trigger; the SHUT_LIMIT-th empties the window from cycle t + 2,
+# after the sample of t - 1 - G is decided, and no withdraw up to and including it holds a later
+# sample. Every sample is restored against the window of the samples admitted before it, and
 # leaves G + 3 clocks after its pins cycle unless the flush that ends its segment comes within
 # G + 1 clocks of it (dropped) or a reset or the end of the pins comes first (cut).
 
@@ -109,7 +113,7 @@ def golden(params, lines):
     zero = {name: 0 for name in om.OUTPUT_PINS}
     outputs = [dict(zero) for _ in range(length)]
     record = {"segments": [], "samples": [], "withdraws": [], "unregistered": [],
-              "discarded": [], "clamps": [], "epochs": runs(registered)}
+              "discarded": [], "clamps": [], "restarts": [], "epochs": runs(registered)}
     for cycle, line in enumerate(pins):
         if line["in_valid"] and not registered[cycle]:
             record["unregistered"].append(cycle)
@@ -135,7 +139,9 @@ def golden(params, lines):
             changes.append((start + 2 if start > first else first, 0, 0))
             window = []         # the admitted samples in order (a plain list)
             withdraws = set()
-            last_withdraw = None
+            last_withdraw = None    # the last withdraw that started a hold
+            last_trigger = None
+            refused_run = 0         # valid samples refused in a row outside a trigger's hold
             samples = []
             applied = 0
 
@@ -187,24 +193,58 @@ def golden(params, lines):
                     continue
                 full, total, _ = window_state()
                 valid = line["in_valid"]
+                trig = line["in_trig"]
                 self_gate = bool(valid and full
                                  and abs(Fraction(line["in_data"]) - Fraction(total, width))
                                  > t_thr)
-                withdraw = bool(line["in_trig"] or self_gate)
+                withdraw = bool(trig or self_gate)
                 held = last_withdraw is not None and cycle - last_withdraw <= hold
+                in_trig_hold = last_trigger is not None and cycle - last_trigger <= hold
+                check(held or not in_trig_hold,
+                      f"reading: pins cycle {cycle} in a trigger's hold and not held")
+                pre_admit = bool(valid and not withdraw and not held)
+                # Shut limit: the SHUT_LIMIT-th valid sample refused in a row outside a
+                # trigger's hold restarts the window and ends the hold.
+                restart = False
+                if trig or pre_admit:
+                    refused_run = 0
+                elif valid and not in_trig_hold:
+                    refused_run += 1
+                    # (The epoch's last slot has no s1 clock: a reset or the end comes first.)
+                    if refused_run == p.shut_limit and cycle < last:
+                        restart = True
+                        refused_run = 0
                 if withdraw:
                     withdraws.add(cycle)
-                    last_withdraw = cycle
-                    record["withdraws"].append({"cycle": cycle, "trig": line["in_trig"],
+                    record["withdraws"].append({"cycle": cycle, "trig": trig,
                                                 "self_gate": int(self_gate), "valid": valid,
                                                 "in_hold": int(held)})
+                if withdraw and not restart:
+                    last_withdraw = cycle
+                if trig:
+                    last_trigger = cycle
                 if valid:
-                    sample = {"cycle": cycle, "x": line["in_data"], "trig": line["in_trig"],
+                    sample = {"cycle": cycle, "x": line["in_data"], "trig": trig,
                               "self_gate": int(self_gate), "held": int(held),
-                              "pre_admit": int(not withdraw and not held), "guard": guard,
+                              "in_trig_hold": int(in_trig_hold), "restart": int(restart),
+                              "pre_admit": int(pre_admit), "guard": guard,
                               "n": n, "segment": len(record["segments"]) - 1,
                               "out_cycle": None}
                     samples.append(sample)
+                if restart:
+                    # The window restarts at the edge ending this s1 clock (empty from cycle
+                    # cycle + 2), after the decision slot of this clock, pins cycle
+                    # cycle - 1 - G, which must not be admitted; the line keeps its marks.
+                    apply(cycle - 1 - guard)
+                    decided = [sample for sample in samples
+                               if sample["cycle"] == cycle - 1 - guard]
+                    check(not any(sample["admit"] for sample in decided),
+                          f"reading: the decision slot of the restart of pins cycle {cycle} "
+                          "is admitted")
+                    window.clear()
+                    last_withdraw = None
+                    changes.append((cycle + 2, 0, 0))
+                    record["restarts"].append(cycle)
             apply(stop)
             segment["samples"] = samples
             record["samples"] += samples
@@ -354,11 +394,11 @@ def table_ints(text):
 def check_derived():
     tables = {
         "default": (om.DEFAULT, {"S_W": 26, "DIFF_W": 27, "N_W": 4, "G_W": 5, "H_W": 10,
-                                 "AVG_PIN_W": 5, "GUARD_PIN_W": 6, "HOLD_PIN_W": 11,
+                                 "SHUT_W": 12, "AVG_PIN_W": 5, "GUARD_PIN_W": 6, "HOLD_PIN_W": 11,
                                  "RING_SAMPLES": 1024, "RAM_DEPTH": 512, "RAM_WIDTH": 32,
                                  "LATENCY_EXTRA": 3}),
         "reduced": (om.REDUCED, {"S_W": 11, "DIFF_W": 12, "N_W": 2, "G_W": 2, "H_W": 4,
-                                 "AVG_PIN_W": 3, "GUARD_PIN_W": 3, "HOLD_PIN_W": 5,
+                                 "SHUT_W": 5, "AVG_PIN_W": 3, "GUARD_PIN_W": 3, "HOLD_PIN_W": 5,
                                  "RING_SAMPLES": 8, "RAM_DEPTH": 4, "RAM_WIDTH": 16,
                                  "LATENCY_EXTRA": 3}),
     }
@@ -375,7 +415,30 @@ def check_derived():
             check(top + 1 < (1 << width), f"derived {name}: {pin} pin cannot hold max + 1")
             check(om.value_w(top) == width - 1, f"derived {name}: {pin} pin width")
     check(om.DEFAULT.generics() == {"DATA_W": 16, "AVG_LOG2_MAX": 10, "PRE_GUARD_MAX": 31,
-                                    "HOLD_MAX": 1023}, "default parameters")
+                                    "HOLD_MAX": 1023, "SHUT_LIMIT": 4096}, "default parameters")
+    check(om.REDUCED.generics() == {"DATA_W": 8, "AVG_LOG2_MAX": 3, "PRE_GUARD_MAX": 3,
+                                    "HOLD_MAX": 15, "SHUT_LIMIT": 32}, "reduced parameters")
+    # SHUT_LIMIT: at least HOLD_MAX + 2 and PRE_GUARD_MAX + 1, at most 2^20; the shut counter
+    # (0 .. SHUT_LIMIT - 1) in SHUT_W bits. HOLD_MAX 65535 takes SHUT_LIMIT 65537 and up.
+    for pre_guard_max, hold_max in ((3, 15), (31, 1023), (63, 1), (1, 65534), (1, 65535),
+                                    (7, 6), (7, 5)):
+        lowest = max(hold_max + 2, pre_guard_max + 1)
+        for limit in (lowest - 1, lowest, lowest + 1, 65536, 65537, 1 << 20, (1 << 20) + 1):
+            legal = lowest <= limit <= 1 << 20
+            try:
+                params = om.Params(data_w=8, avg_log2_max=3, pre_guard_max=pre_guard_max,
+                                   hold_max=hold_max, shut_limit=limit)
+            except ValueError:
+                check(not legal, f"SHUT_LIMIT {limit} refused with HOLD_MAX {hold_max}, "
+                      f"PRE_GUARD_MAX {pre_guard_max}")
+                continue
+            check(legal, f"SHUT_LIMIT {limit} taken with HOLD_MAX {hold_max}, PRE_GUARD_MAX "
+                  f"{pre_guard_max}")
+            check(params.shut_w == om.value_w(limit - 1) and params.derived()["SHUT_W"]
+                  == params.shut_w and (limit - 1) < (1 << params.shut_w)
+                  and (limit - 1) >= (1 << (params.shut_w - 1)), f"SHUT_W at SHUT_LIMIT {limit}")
+    check(om.Params(shut_limit=65536).shut_w == 16 and om.Params(shut_limit=1 << 20).shut_w == 20
+          and om.Params(hold_max=30, shut_limit=33).shut_w == 6, "SHUT_W at 65536, 2^20 and 33")
 
 
 def check_widths(params):
@@ -822,6 +885,340 @@ def check_status_table(params):
 
 
 # ---------------------------------------------------------------------------------------------
+# The shut limit.
+
+
+def check_restart_events(events, label):
+    """Every restart is at a valid s1 slot, and the next s1 slot is admitted unless it is empty
+    or has a trigger (the window is empty and the hold cleared). Returns the restarts' pins
+    cycles."""
+    restarts = []
+    for clock, event in enumerate(events):
+        if not event["shut_restart"]:
+            continue
+        if not check(event["entered"] is not None, f"{label}: a restart at an empty slot"):
+            continue
+        restarts.append(event["entered"][0])
+        if clock + 1 < len(events):
+            after = events[clock + 1]
+            trig = after["withdraw"] is not None and after["withdraw"]["trig"]
+            if after["entered"] is not None and not trig:
+                check(after["entered"][1] == 1 and not after["self_gate"],
+                      f"{label}: the slot after the restart of pins cycle "
+                      f"{event['entered'][0]} is not admitted")
+    return restarts
+
+
+def shut_play(params, lines, label):
+    """Compare a run with the reading; the restarts of the model and of the reading agree.
+    Returns (outputs, events, record, restart pins cycles, admit mark entering by pins cycle)."""
+    outputs, events, record = compare(params, lines, label)
+    restarts = check_restart_events(events, label)
+    check(restarts == record["restarts"],
+          f"{label}: restarts at pins cycles {restarts}, the reading {record['restarts']}")
+    entered = {event["entered"][0]: event["entered"][1] for event in events if event["entered"]}
+    return outputs, events, record, restarts, entered
+
+
+def shut_pins(params, avg_log2, threshold, hold, guard):
+    """A reset and a window full of zeros (b = 0), settled: the next sample meets a full
+    window."""
+    pins = Pins(params, avg_log2=avg_log2, gate_threshold=threshold, gate_hold=hold,
+                pre_guard=guard)
+    pins.start()
+    pins.samples([0] * ((1 << avg_log2) + min(guard, params.pre_guard_max) + 4))
+    return pins
+
+
+def check_shut_table(params):
+    """The shut counter table row by row on the gate unit: flush and reset clear, a trigger with
+    and without a sample clears, an admission clears, a refused sample outside a trigger's hold
+    counts (self-gated and held), the count at SHUT_LIMIT - 1 restarts and clears the hold (a
+    self-gating one loads no hold), an empty slot and a refused sample in a trigger's hold hold
+    the counter; the trigger-hold counter."""
+    p = params
+    limit = p.shut_limit
+    hold = min(2, p.hold_max)
+    working = om.Working(n=0, t=0, h=hold, g=0)
+    gate = om.Gate(p)
+    exceed = 1                 # abs(1 - 0) > T = 0: self-gates against b = 0
+    # (valid, trig, x, flush) and the expected (shut, restart, hold, trig_hold) after it.
+    rows = []
+
+    def row(valid, trig, x, flush, shut, restart, hold_after, trig_hold_after, what):
+        rows.append(((valid, trig, x, flush), (shut, restart, hold_after, trig_hold_after), what))
+
+    row(1, 0, exceed, 0, 1, 0, hold, 0, "self-gated: + 1")
+    row(1, 0, 0, 0, 2, 0, hold - 1, 0, "held: + 1")
+    row(0, 0, 0, 0, 2, 0, hold - 2, 0, "empty: holds")
+    row(1, 0, 0, 0, 0, 0, 0, 0, "admitted: 0")
+    row(1, 0, exceed, 0, 1, 0, hold, 0, "self-gated: + 1")
+    row(0, 1, 0, 0, 0, 0, hold, hold, "trigger without a sample: 0")
+    row(1, 0, exceed, 0, 0, 0, hold, hold - 1, "self-gated in a trigger's hold: holds")
+    row(1, 0, 0, 0, 0, 0, hold - 1, hold - 2, "held in a trigger's hold: holds")
+    row(1, 0, 0, 0, 1, 0, hold - 2, 0, "held after the trigger's hold: + 1")
+    row(1, 1, 0, 0, 0, 0, hold, hold, "trigger with a sample: 0")
+    row(1, 0, 0, 0, 0, 0, hold - 1, hold - 1, "held in a trigger's hold: holds")
+    row(0, 0, 0, 0, 0, 0, hold - 2, hold - 2, "empty in a trigger's hold: holds")
+    count = 0
+    while count < limit - 1:
+        count += 1
+        row(1, 0, exceed, 0, count, 0, hold, 0, f"self-gated: {count}")
+        if count == 2:
+            row(0, 0, 0, 0, count, 0, hold - 1, 0, "empty: holds")
+    row(1, 0, 0, 0, 0, 1, 0, 0, "held at SHUT_LIMIT - 1: restart, hold cleared")
+    row(1, 0, 0, 0, 0, 0, 0, 0, "admitted after the restart")
+    for count in range(1, limit):
+        row(1, 0, exceed, 0, count, 0, hold, 0, f"self-gated: {count}")
+    row(1, 0, exceed, 0, 0, 1, 0, 0, "self-gated at SHUT_LIMIT - 1: restart, no hold")
+    row(1, 0, exceed, 0, 1, 0, hold, 0, "self-gated: + 1")
+    row(0, 0, 0, 1, 0, 0, 0, 0, "flush: 0")
+    row(1, 0, exceed, 0, 1, 0, hold, 0, "self-gated: + 1")
+    row(1, 1, exceed, 0, 0, 0, hold, hold, "trigger: 0, both holds")
+    for index, (inputs, want, what) in enumerate(rows):
+        valid, trig, x, flush = inputs
+        withdraw, admit, self_gate, held, restart = gate.step(valid, trig, x, flush, working, 1,
+                                                              0)
+        got = (gate.shut, restart, gate.hold, gate.trig_hold)
+        check(got == want, f"{p}: shut table row {index} ({what}): shut, restart, hold, "
+              f"trigger hold {got}, want {want}")
+        check(withdraw == int(bool(not flush and (trig or (valid and x == exceed)))),
+              f"{p}: shut table row {index} ({what}): withdraw {withdraw}")
+    gate.step(1, 0, exceed, 0, working, 1, 0)
+    gate.reset()
+    check((gate.shut, gate.hold, gate.trig_hold) == (0, 0, 0), f"{p}: reset clears the counters")
+
+
+def check_shut_bound(params, avg_log2, threshold, hold, guard, step, dither, trig_first=False):
+    """The Bound table on a quiet channel, a sample every clock, no trigger: a step of `step`
+    LSB from a window of zeros; the samples of p .. p + SHUT_LIMIT - 1 refused, the last
+    restarting the window; p + SHUT_LIMIT .. p + SHUT_LIMIT + 2^N - 1 admitted, out
+    unrestored; from p + SHUT_LIMIT + 2^N restored (G + 3 clocks later) against the mean of
+    samples after the restart, within T. `dither` adds -1, 0, +1 in turn. With `trig_first` the
+    first step sample has a trigger, and p is the first sample after its hold."""
+    p = params
+    a = p.avg_log2_max
+    limit = p.shut_limit
+    width = 1 << avg_log2
+    g = min(guard, p.pre_guard_max)
+    label = (f"shut bound {p} N {avg_log2} T {threshold} H {hold} G {guard} step {step}"
+             + (" after a trigger" if trig_first else ""))
+    pins = shut_pins(p, avg_log2, threshold, hold, guard)
+    first = pins.now
+    start = first + (min(hold, p.hold_max) + 1 if trig_first else 0)
+    length = (start - first) + limit + 3 * width + 12
+    values = [step + (((offset * 7) % 3) - 1 if dither else 0) for offset in range(length)]
+    pins.samples(values, trig=[0] if trig_first else [])
+    pins.idle(g + 4)
+    outputs, _, _, restarts, entered = shut_play(p, pins.lines, label)
+    x_of = {first + offset: value for offset, value in enumerate(values)}
+    fill = start + limit
+    restored = fill + width
+    check(restarts == [start + limit - 1], f"{label}: restarts {restarts}, want "
+          f"[{start + limit - 1}]")
+    check(all(entered[u] == 0 for u in range(start, fill)), f"{label}: a sample of p .. p + "
+          "SHUT_LIMIT - 1 taken")
+    check(all(entered[u] == 1 for u in range(fill, first + length)),
+          f"{label}: a sample after the restart refused")
+    for u in range(first, first + length):
+        out = outputs[u + g + 3]
+        if not check(out["out_valid"] == 1, f"{label}: sample {u} not output in {u + g + 3}"):
+            break
+        if u < start + limit - 1 - g:
+            want_restored = 1
+        elif u < restored:
+            want_restored = 0
+        else:
+            want_restored = 1
+        ok = out["restored_ok"] == want_restored
+        if u >= fill:
+            ok = ok and out["out_admitted"] == 1
+        if u >= restored:
+            window = sum(x_of[v] for v in range(u - width, u))
+            ok = ok and out["baseline_value"] == window << (a - avg_log2) \
+                and abs(out["out_data"]) <= threshold
+        if not check(ok, f"{label}: output of sample {u} (p + {u - start}): {out}"):
+            break
+
+
+def check_shut_counter(params):
+    """The counter's rules through the block, each against the reading: SHUT_LIMIT - 1
+    refusals (self-gated and held mixed) do not restart and SHUT_LIMIT do; a trigger (with and
+    without a sample) and an admission clear the count; gaps hold it; refused samples inside a
+    trigger's hold of H = HOLD_MAX are not counted; a train of retriggered holds never
+    restarts; a flush and a reset in the middle of a run clear it."""
+    p = params
+    limit = p.shut_limit
+    big = 5                    # T = 4, b = 0: self-gates
+    for guard in (0, 2, p.pre_guard_max):
+        g = min(guard, p.pre_guard_max)
+        # SHUT_LIMIT - 1 and SHUT_LIMIT refusals: k self-gated, then h held zeros.
+        for h in sorted({0, 1, min(5, p.hold_max), p.hold_max}):
+            for total in (limit - 1, limit):
+                k = total - h
+                pins = shut_pins(p, 1, 4, h, guard)
+                first = pins.now
+                pins.samples([big] * k + [0] * (h + 8))
+                pins.idle(g + 4)
+                label = f"shut {p} G {guard} H {h}: {k} self-gated and {h} held"
+                _, _, _, restarts, entered = shut_play(p, pins.lines, label)
+                want = [first + total - 1] if total == limit else []
+                check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+                check(entered[first + total] == 1, f"{label}: the sample after the run refused")
+        # A trigger clears: with a sample and in a gap, inside a run; its hold is not counted.
+        for hold in sorted({0, min(3, p.hold_max), p.hold_max}):
+            for in_gap in (False, True):
+                pins = shut_pins(p, 1, 4, hold, guard)
+                first = pins.now
+                k = limit // 2
+                values = [big] * k + ([None] if in_gap else []) + [big] * (2 * limit + hold)
+                pins.samples(values, trig=[k])
+                pins.idle(g + 4)
+                label = (f"shut {p} G {guard} H {hold}: a trigger "
+                         + ("in a gap" if in_gap else "with a sample"))
+                _, _, _, restarts, _ = shut_play(p, pins.lines, label)
+                trigger = first + k
+                want = [trigger + hold + limit]
+                check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+        # An admission clears (H = 0: a zero between the exceeding samples is taken).
+        pins = shut_pins(p, 1, 4, 0, guard)
+        first = pins.now
+        k = limit - 2
+        pins.samples([big] * k + [0] + [big] * (limit + 4))
+        pins.idle(g + 4)
+        label = f"shut {p} G {guard}: an admission clears"
+        _, _, _, restarts, entered = shut_play(p, pins.lines, label)
+        check(entered[first + k] == 1 and restarts == [first + k + limit],
+              f"{label}: restarts {restarts}, want [{first + k + limit}]")
+        # Gaps hold: the restart at the SHUT_LIMIT-th refused sample, whatever the gaps (one of
+        # them 3 SHUT_LIMIT clocks long, a run of gaps alone never restarting).
+        pins = shut_pins(p, 1, 4, 2, guard)
+        values = []
+        for index in range(limit + 4):
+            values.append(big)
+            if index % 3 == 1:
+                values += [None] * (index % 4)
+            if index == limit // 2:
+                values += [None] * (3 * limit)
+        first = pins.now
+        pins.samples(values)
+        pins.idle(g + 4)
+        label = f"shut {p} G {guard}: gaps hold"
+        _, _, _, restarts, _ = shut_play(p, pins.lines, label)
+        valid_cycles = [first + offset for offset, value in enumerate(values) if value is not None]
+        check(restarts == [valid_cycles[limit - 1]],
+              f"{label}: restarts {restarts}, want [{valid_cycles[limit - 1]}]")
+        # Refused samples inside a trigger's hold of HOLD_MAX are not counted: the step's first
+        # sample has a trigger, the count starts after its hold.
+        pins = shut_pins(p, 1, 4, p.hold_max, guard)
+        first = pins.now
+        pins.samples([big] * (p.hold_max + limit + 8), trig=[0])
+        pins.idle(g + 4)
+        label = f"shut {p} G {guard}: a trigger's hold of HOLD_MAX not counted"
+        _, _, _, restarts, _ = shut_play(p, pins.lines, label)
+        want = [first + p.hold_max + limit]
+        check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+        # A train of retriggered holds of HOLD_MAX over exceeding samples, 3 SHUT_LIMIT long,
+        # never restarts; the count starts after the last hold. The same over quiet samples
+        # (held, in the trigger's hold) never restarts and admits after the hold.
+        for level in (big, 0):
+            pins = shut_pins(p, 1, 4, p.hold_max, guard)
+            first = pins.now
+            triggers = list(range(0, 3 * limit, p.hold_max))
+            length = triggers[-1] + p.hold_max + limit + 8
+            pins.samples([level] * length, trig=triggers)
+            pins.idle(g + 4)
+            label = f"shut {p} G {guard}: a train of triggers over level {level}"
+            _, _, _, restarts, entered = shut_play(p, pins.lines, label)
+            last_trigger = first + triggers[-1]
+            want = [last_trigger + p.hold_max + limit] if level else []
+            check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+            if not level:
+                check(entered[last_trigger + p.hold_max + 1] == 1,
+                      f"{label}: the sample after the last hold refused")
+        # A flush and a reset in the middle of a run clear the count: after either, the window
+        # fills again with zeros and a new run restarts only at its own SHUT_LIMIT-th sample.
+        for how in ("flush", "reset"):
+            pins = shut_pins(p, 1, 4, 2, guard)
+            pins.samples([big] * (limit - 2))
+            if how == "flush":
+                pins.cycle(flush=1)
+            else:
+                pins.start()
+            pins.samples([0] * (2 + g + 4))
+            second = pins.now
+            pins.samples([big] * (limit + 4))
+            pins.idle(g + 4)
+            label = f"shut {p} G {guard}: a {how} in a run"
+            _, events, _, restarts, _ = shut_play(p, pins.lines, label)
+            want = [second + limit - 1]
+            check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+            if how == "flush":
+                # Seen in the model's counter only: after a capture the first valid slot is
+                # taken or has a trigger, so a count kept over a flush would not show at a pin.
+                clock = [c for c, event in enumerate(events) if event["discarded"] is not None]
+                check(len(clock) == 1 and events[clock[0] - 1]["shut"] == limit - 2
+                      and events[clock[0]]["shut"] == 0,
+                      f"{label}: shut counter before and at the flush clock")
+
+
+def check_shut_single(params):
+    """At the lowest legal SHUT_LIMIT (HOLD_MAX + 2), H = HOLD_MAX: one exceeding sample and
+    its hold (1 + H refused) never restart, however often; two exceeding samples in a row and
+    the hold (H + 2) do, at the last held sample."""
+    p = params
+    if p.shut_limit != max(p.hold_max + 2, p.pre_guard_max + 1):
+        raise ValueError(f"{p}: not the lowest legal SHUT_LIMIT")
+    big = 5
+    for guard in (0, 1, p.pre_guard_max):
+        g = min(guard, p.pre_guard_max)
+        pins = shut_pins(p, 1, 4, p.hold_max, guard)
+        first = pins.now
+        values = []
+        for _ in range(6):
+            values += [big] + [0] * (p.hold_max + 1)
+        pins.samples(values + [0] * 4)
+        pins.idle(g + 4)
+        label = f"shut {p} G {guard}: single exceeding samples with their holds"
+        _, _, _, restarts, entered = shut_play(p, pins.lines, label)
+        check(restarts == [], f"{label}: restarts {restarts}")
+        taken = [first + offset for offset, value in enumerate(values)
+                 if entered.get(first + offset)]
+        want = [first + index * (p.hold_max + 2) + p.hold_max + 1 for index in range(6)]
+        check(taken == want, f"{label}: samples taken {taken}, want {want}")
+        if p.shut_limit != p.hold_max + 2:
+            continue
+        pins = shut_pins(p, 1, 4, p.hold_max, guard)
+        first = pins.now
+        pins.samples([big, big] + [0] * (p.hold_max + 6))
+        pins.idle(g + 4)
+        label = f"shut {p} G {guard}: two exceeding samples and their hold"
+        _, _, _, restarts, _ = shut_play(p, pins.lines, label)
+        want = [first + p.hold_max + 1]
+        check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+
+
+def check_shut_decision_slot(params):
+    """The s2 slot of the restart clock is not admitted also when SHUT_LIMIT = G + 1 and the run
+    is exactly the G + 1 slots after an admitted sample: that sample entered the line with its
+    admit mark and the run's first (self-gating) sample withdraws it. The model raises if an
+    admitted s2 slot meets a restart."""
+    p = params
+    g = p.pre_guard_max
+    if p.shut_limit != g + 1:
+        raise ValueError(f"{p}: SHUT_LIMIT is not PRE_GUARD_MAX + 1")
+    pins = shut_pins(p, 1, 4, 0, g)
+    first = pins.now
+    pins.samples([0] + [5] * (p.shut_limit + 4))
+    pins.idle(g + 4)
+    label = f"shut {p}: the decision slot of a restart at SHUT_LIMIT = G + 1"
+    outputs, _, _, restarts, entered = shut_play(p, pins.lines, label)
+    check(restarts == [first + p.shut_limit], f"{label}: restarts {restarts}")
+    check(entered[first] == 1 and outputs[first + g + 3]["out_admitted"] == 0,
+          f"{label}: the slot decided in the restart clock")
+
+
+# ---------------------------------------------------------------------------------------------
 # Random sessions.
 
 
@@ -879,9 +1276,17 @@ def random_session(params, rng, cycles):
 
 
 def check_random(params, rng, sessions, cycles):
+    """Random sessions against the reading; returns the number of shut restarts in them."""
+    restarts = 0
     for session in range(sessions):
         lines = random_session(params, rng, cycles)
-        compare(params, lines, f"random session {session} {params}")
+        label = f"random session {session} {params}"
+        _, events, record = compare(params, lines, label)
+        got = check_restart_events(events, label)
+        check(got == record["restarts"], f"{label}: restarts {got}, the reading "
+              f"{record['restarts']}")
+        restarts += len(got)
+    return restarts
 
 
 def main():
@@ -904,9 +1309,41 @@ def main():
     check_widths(smallest)
     check_rounding(smallest, rng)
     check_window(smallest, rng)
-    check_random(smallest, rng, 8, 800)
-    check_random(om.REDUCED, rng, 24, 1500)
-    check_random(om.DEFAULT, rng, 8, 1500)
+    restarts = check_random(smallest, rng, 8, 800)
+    restarts += check_random(om.REDUCED, rng, 24, 1500)
+    restarts += check_random(om.DEFAULT, rng, 8, 1500)
+    # The shut limit: the reduced and default sets and the lowest legal limits, one bound by
+    # HOLD_MAX + 2 and one by PRE_GUARD_MAX + 1.
+    low_hold = om.Params(data_w=8, avg_log2_max=3, pre_guard_max=3, hold_max=15, shut_limit=17)
+    low_guard = om.Params(data_w=8, avg_log2_max=3, pre_guard_max=7, hold_max=2, shut_limit=8)
+    for params in (om.REDUCED, low_hold, low_guard, om.DEFAULT):
+        check_shut_table(params)
+    bounds = [
+        (om.REDUCED, 2, 3, 5, 2, 12, True, False),
+        (om.REDUCED, 3, 3, 15, 3, -12, True, False),
+        (om.REDUCED, 0, 3, 0, 0, 4, False, False),
+        (om.REDUCED, 2, 3, 15, 3, 12, True, True),
+        (low_hold, 2, 3, 15, 3, 12, True, False),
+        (low_hold, 1, 3, 0, 0, -4, False, False),
+        (low_guard, 2, 3, 2, 7, 12, True, False),
+        (low_guard, 3, 3, 2, 7, 4, False, True),
+        (om.DEFAULT, 4, 30, 20, 4, 120, True, False),
+        (om.DEFAULT, 10, 30, 1023, 31, -31, False, False),
+        (om.DEFAULT, 4, 30, 1023, 4, 120, True, True),
+    ]
+    for params, avg_log2, threshold, hold, guard, step, dither, trig_first in bounds:
+        check_shut_bound(params, avg_log2, threshold, hold, guard, step, dither, trig_first)
+    for params in (om.REDUCED, low_hold, low_guard):
+        check_shut_counter(params)
+    check_shut_single(low_hold)
+    check_shut_single(low_guard)
+    check_shut_decision_slot(low_guard)
+    shut_rng = np.random.default_rng(3101)
+    lowest = om.Params(data_w=4, avg_log2_max=1, pre_guard_max=1, hold_max=1, shut_limit=3)
+    low_restarts = 0
+    for params in (low_hold, low_guard, lowest):
+        low_restarts += check_random(params, shut_rng, 6, 1500)
+    check(low_restarts > 0, "no shut restart in the random sessions at the lowest limits")
     if FAILURES:
         print(f"FAIL check_model: {len(FAILURES)} failures")
         return 1
@@ -914,7 +1351,14 @@ def main():
           "(exhaustive at the reduced set) and self-gating against exact rationals; the window "
           "against a plain sum at every N; the specification's trigger, self-gating, N = 0, "
           "2^N-th admission, ring, flush, reset and status tables; 40 random sessions against "
-          "the sample-level reading (8 of them at DATA_W 4, AVG_LOG2_MAX 1)")
+          f"the sample-level reading (8 of them at DATA_W 4, AVG_LOG2_MAX 1; {restarts} shut "
+          "restarts); the shut limit: SHUT_LIMIT's legal range and SHUT_W, the counter table "
+          "row by row, the Bound table at both sets and the lowest limits (11 runs), the "
+          "counter's rules through the block (SHUT_LIMIT - 1 and SHUT_LIMIT refusals, trigger, "
+          "admission, gaps, a trigger's hold of HOLD_MAX, a train of triggers, flush, reset), "
+          "one exceeding sample and its hold at SHUT_LIMIT = HOLD_MAX + 2, the decision slot "
+          f"at SHUT_LIMIT = G + 1, 18 random sessions at the lowest limits ({low_restarts} "
+          "restarts)")
     return 0
 
 

@@ -1,7 +1,8 @@
 """opah_baseline reference model, written from doc/baseline.rst: Block, the integer cycle model
 of the whole baseline restorer pin by pin, built from one class or function per unit of the
-specification (input stage, settings, gate, admission line, window with its ring and read-ahead,
-restore, sticky flags). The sample-level reading it is checked against lives in check_model.py."""
+specification (input stage, settings, gate with its shut limit, admission line, window with its
+ring and read-ahead, restore, sticky flags). The sample-level reading it is checked against lives
+in check_model.py."""
 
 LATENCY_EXTRA = 3
 
@@ -29,20 +30,24 @@ def value_w(value):
 class Params:
     """Block parameters and the specification's derived constants (opah_baseline_pkg)."""
 
-    def __init__(self, data_w=16, avg_log2_max=10, pre_guard_max=31, hold_max=1023):
+    def __init__(self, data_w=16, avg_log2_max=10, pre_guard_max=31, hold_max=1023,
+                 shut_limit=4096):
         legal = (4 <= data_w <= 16 and 1 <= avg_log2_max <= 12 and 1 <= pre_guard_max <= 63
-                 and 1 <= hold_max <= 65535)
+                 and 1 <= hold_max <= 65535 and hold_max + 2 <= shut_limit <= 1 << 20
+                 and pre_guard_max + 1 <= shut_limit)
         if not legal:
             raise ValueError("parameter set outside the specification's legal range")
         self.data_w = data_w
         self.avg_log2_max = avg_log2_max
         self.pre_guard_max = pre_guard_max
         self.hold_max = hold_max
+        self.shut_limit = shut_limit
         self.s_w = data_w + avg_log2_max
         self.diff_w = self.s_w + 1
         self.n_w = value_w(avg_log2_max)
         self.g_w = value_w(pre_guard_max)
         self.h_w = value_w(hold_max)
+        self.shut_w = value_w(shut_limit - 1)
         self.avg_pin_w = self.n_w + 1
         self.guard_pin_w = self.g_w + 1
         self.hold_pin_w = self.h_w + 1
@@ -60,22 +65,23 @@ class Params:
 
     def generics(self):
         return {"DATA_W": self.data_w, "AVG_LOG2_MAX": self.avg_log2_max,
-                "PRE_GUARD_MAX": self.pre_guard_max, "HOLD_MAX": self.hold_max}
+                "PRE_GUARD_MAX": self.pre_guard_max, "HOLD_MAX": self.hold_max,
+                "SHUT_LIMIT": self.shut_limit}
 
     def derived(self):
         """The specification's table of derived constants, by name."""
         return {"S_W": self.s_w, "DIFF_W": self.diff_w, "N_W": self.n_w, "G_W": self.g_w,
-                "H_W": self.h_w, "AVG_PIN_W": self.avg_pin_w, "GUARD_PIN_W": self.guard_pin_w,
-                "HOLD_PIN_W": self.hold_pin_w, "RING_SAMPLES": self.ring_samples,
-                "RAM_DEPTH": self.ram_depth, "RAM_WIDTH": self.ram_width,
-                "LATENCY_EXTRA": self.latency_extra}
+                "H_W": self.h_w, "SHUT_W": self.shut_w, "AVG_PIN_W": self.avg_pin_w,
+                "GUARD_PIN_W": self.guard_pin_w, "HOLD_PIN_W": self.hold_pin_w,
+                "RING_SAMPLES": self.ring_samples, "RAM_DEPTH": self.ram_depth,
+                "RAM_WIDTH": self.ram_width, "LATENCY_EXTRA": self.latency_extra}
 
     def __repr__(self):
         return self.text
 
 
 DEFAULT = Params()
-REDUCED = Params(data_w=8, avg_log2_max=3, pre_guard_max=3, hold_max=15)
+REDUCED = Params(data_w=8, avg_log2_max=3, pre_guard_max=3, hold_max=15, shut_limit=32)
 
 INPUT_PINS = ("rst_n", "in_data", "in_valid", "in_trig", "flush", "status_clear", "avg_log2",
               "gate_threshold", "gate_hold", "pre_guard")
@@ -154,31 +160,65 @@ def exceeds(params, x, baseline, threshold):
 
 
 class Gate:
-    """opah_baseline_gate: the withdraw and admit verdict on the s1 slot, the hold counter."""
+    """opah_baseline_gate: the withdraw and admit verdict on the s1 slot, the hold counter, the
+    trigger-hold counter and the shut counter with its restart of the window (Shut limit)."""
 
     def __init__(self, params):
         self.params = params
-        self.hold = 0
+        self.reset()
 
     def reset(self):
         self.hold = 0
+        self.trig_hold = 0
+        self.shut = 0
+        self.restart = 0
+        self.in_trig_hold = 0
 
     def step(self, valid, trig, x, flush, working, full, baseline):
-        """One s1 clock: returns (withdraw, admit, self_gate, held) and advances the counter."""
+        """One s1 clock: returns (withdraw, admit, self_gate, held, restart), restart the shut
+        limit's restart of the window at the edge ending this clock, and advances the counters;
+        `in_trig_hold` tells whether the slot was in a trigger's hold."""
+        p = self.params
+        self.restart = 0
+        self.in_trig_hold = 0
         if flush:
-            self.hold = 0
-            return 0, 0, 0, 0
-        self_gate = int(bool(valid and full) and exceeds(self.params, x, baseline, working.t))
+            self.reset()
+            return 0, 0, 0, 0, 0
+        self_gate = int(bool(valid and full) and exceeds(p, x, baseline, working.t))
         withdraw = int(bool(trig or self_gate))
         held = int(self.hold != 0)
+        in_trig_hold = int(self.trig_hold != 0)
         admit = int(bool(valid and not withdraw and not held))
-        if withdraw:
+        if admit and in_trig_hold:
+            raise AssertionError("a slot in a trigger's hold is admitted")
+        refused = valid and not admit
+        if trig or admit:
+            self.shut = 0
+        elif refused and not in_trig_hold:
+            if self.shut == p.shut_limit - 1:
+                self.shut = 0
+                self.restart = 1
+            else:
+                self.shut += 1
+        if self.restart:
+            self.hold = 0
+        elif withdraw:
             self.hold = working.h
         elif self.hold:
             self.hold -= 1
-        if self.hold > self.params.hold_max:
+        if trig:
+            self.trig_hold = working.h
+        elif self.trig_hold:
+            self.trig_hold -= 1
+        self.in_trig_hold = in_trig_hold
+        if self.hold > p.hold_max:
             raise AssertionError("hold counter above HOLD_MAX")
-        return withdraw, admit, self_gate, held
+        if self.hold < self.trig_hold:
+            raise AssertionError(f"hold counter {self.hold} below the trigger-hold counter "
+                                 f"{self.trig_hold}")
+        if not 0 <= self.shut <= p.shut_limit - 1:
+            raise AssertionError(f"shut counter {self.shut} above SHUT_LIMIT - 1")
+        return withdraw, admit, self_gate, held, self.restart
 
 
 class Entry:
@@ -232,9 +272,10 @@ class Window:
     register, the read-ahead of the leaving samples (RAM read data, read register, odd register),
     the history registers for N = 0 and 1, the running sum S, the baseline b and the fill count.
 
-    The RAM is never cleared (the macro tiles cannot be): each half word carries a tag (capture
-    number, admission index), so that a stale or never-written sample reaching S is caught
-    (AssertionError). `trace` holds what the last clock did, for the specification's table."""
+    The RAM is never cleared (the macro tiles cannot be): each half word carries a tag (number of
+    the capture or restart, admission index), so that a stale or never-written sample reaching S
+    is caught (AssertionError). `trace` holds what the last clock did, for the specification's
+    table."""
 
     def __init__(self, params):
         self.params = params
@@ -253,7 +294,8 @@ class Window:
         self.trace = None
 
     def restart(self):
-        """A capture: count, sum and baseline to 0 (the window empty); the ring is kept."""
+        """A capture or the gate's restart: count, sum and baseline to 0 (the window empty);
+        the ring is kept."""
         self.count = 0
         self.full = 0
         self.sum = 0
@@ -403,7 +445,8 @@ class Block:
     def _no_events():
         return {"active": 0, "captured": None, "withdraw": None, "self_gate": 0, "held": None,
                 "entered": None, "cleared": [], "decided": None, "admission": None,
-                "output": None, "dropped": [], "discarded": None, "hold": 0}
+                "output": None, "dropped": [], "discarded": None, "hold": 0, "trig_hold": 0,
+                "shut": 0, "shut_restart": 0, "in_trig_hold": 0}
 
     def peek(self):
         return dict(self.out)
@@ -500,16 +543,29 @@ class Block:
         out["baseline_valid"] = full_now
         out["baseline_value"] = baseline_now
         admit_now = int(bool(s2.valid and s2.admit and not flush))
-        admission = window.step(admit_now, s2.data, self.working.n, flush, self.epoch)
+
+        # Gate: the s1 slot, with the window's registers of this clock. Its shut limit restarts
+        # the window at this edge, as a flush does, and drops nothing.
+        withdraw, admit, self_gate, held, restart = self.gate.step(
+            s1.valid, s1.trig, s1.data, flush, working, full_now, baseline_now)
+        if restart:
+            if admit_now:
+                raise AssertionError(f"the s2 slot of pins cycle {s2.pin_cycle} is admitted in "
+                                     "the clock of a shut restart")
+            self.epoch += 1
+        admission = window.step(admit_now, s2.data, self.working.n, flush or restart,
+                                self.epoch)
         if admission is not None:
             ev["admission"] = (admission, s2.pin_cycle, s2.data)
 
-        # Gate and admission line: the s1 slot, with the window's registers of this clock.
-        withdraw, admit, self_gate, held = self.gate.step(s1.valid, s1.trig, s1.data, flush,
-                                                         working, full_now, baseline_now)
+        # Admission line: the s1 slot enters with its admit mark.
         entering = Entry(s1.valid, s1.trig, admit, s1.data, s1.pin_cycle, working.g)
         ev["cleared"] = self.guard.step(entering, withdraw, working.g, flush)
         ev["hold"] = self.gate.hold
+        ev["trig_hold"] = self.gate.trig_hold
+        ev["shut"] = self.gate.shut
+        ev["shut_restart"] = restart
+        ev["in_trig_hold"] = self.gate.in_trig_hold
         if withdraw:
             ev["withdraw"] = {"pin_cycle": s1.pin_cycle, "trig": s1.trig, "self_gate": self_gate,
                               "valid": s1.valid, "in_hold": held}

@@ -6,16 +6,18 @@ from the RTL.
 | file | what |
 |---|---|
 | `opah_baseline_model.py` | `Block`, the cycle model of `opah_baseline`, built from one class or function per unit of the specification; `Params` with `DEFAULT` and `REDUCED` |
-| `check_model.py` | the independent reading at sample level (every sample's withdraw, hold and admission decision in pins-cycle terms, the window as a plain list, its mean as an exact `Fraction`, the restored value by rounding that fraction half up), checks of the cycle model against it, the derived constants, the extreme windows, the specification's cycle tables, random sessions |
-| `gen_vectors.py` | plays every case of `tests/baseline/cases/` through the model at one parameter set, checks it against `check_model.py`, writes `<case>.vec`, `<case>.sum`, the drift cases' `<case>.ref`, and prints the SUMMARY lines (`summary.txt`) |
+| `check_model.py` | the independent reading at sample level (every sample's withdraw, hold, shut-limit count and admission decision in pins-cycle terms, the window as a plain list, its mean as an exact `Fraction`, the restored value by rounding that fraction half up), checks of the cycle model against it, the derived constants, the extreme windows, the specification's cycle tables, the shut limit, random sessions |
+| `gen_vectors.py` | plays every case of `tests/baseline/cases/` through the model at one parameter set, checks it against `check_model.py`, writes `<case>.vec`, `<case>.sum`, the drift cases' `<case>.ref`, the shut cases' bound, and prints the SUMMARY lines (`summary.txt`) |
 | `bench.mk` | `test-baseline-model`, `baseline-vectors`, `BASELINE_VECTOR_CASES` |
 
 `make test-baseline-model` runs `check_model.py`, writes the vectors of every case at both
 parameter sets (each case is checked against the sample-level reading while it is written) and
 fails unless every case has its `.vec` and `.sum` in both folders, out_valid follows in_valid by
-exactly G + 3 clocks in every output of every case (`latency=3..3`), and the drift cases
-(`drift_ramp`, `drift_sine`) have their `.ref` and a measured `max_baseline_dev`; it prints those
-deviations. `make baseline-vectors` writes the vectors only: `$(BUILD)/baseline/vectors/`
+exactly G + 3 clocks in every output of every case (`latency=3..3`), the drift cases
+(`drift_ramp`, `drift_sine`) have their `.ref` and a measured `max_baseline_dev`, and the shut
+cases (`shut_step`, `shut_drift`) a `recover_from` cycle and `recover_band` (`none` in every other
+case); it prints those deviations and bounds. `make baseline-vectors` writes the vectors only:
+`$(BUILD)/baseline/vectors/`
 (default parameters) and `$(BUILD)/baseline/vectors_reduced/` (the Makefile's
 `baseline_REDUCED`, which must equal the model's `REDUCED`: gen_vectors.py refuses another set).
 
@@ -40,16 +42,45 @@ also run at the smallest legal set, DATA_W 4, AVG_LOG2_MAX 1 (N = 0 and 1 only, 
 registers). The N = 0 and 2^N-th admission tables are played with T = 2^D - 1, as their captions
 state.
 
+The shut limit, at the reduced and default sets and at the lowest legal limits of both kinds
+(SHUT_LIMIT = HOLD_MAX + 2 = 17 at the reduced widths; SHUT_LIMIT = PRE_GUARD_MAX + 1 = 8 with
+PRE_GUARD_MAX 7, HOLD_MAX 2): SHUT_LIMIT's legal range (from HOLD_MAX + 2 and PRE_GUARD_MAX + 1 to
+2^20, refused one either side, HOLD_MAX 65535 with 65537) and SHUT_W; the counter table row by
+row on the gate unit (flush and reset, a trigger with and without a sample, an admission,
+self-gated and held refusals, the SHUT_LIMIT-th restarting and clearing the hold, a self-gating
+one loading none, an empty slot, refusals in a trigger's hold, the trigger-hold counter); the
+Bound table in 11 runs (steps of T + 1 and 4 T, both signs, N from 0 to A, G and H from 0 to
+their maximum, three counted from the end of a trigger's hold): samples p .. p + SHUT_LIMIT - 1
+refused, the restart at the last, the line's samples then unrestored and nothing dropped, the
+next 2^N admitted unrestored, from p + SHUT_LIMIT + 2^N restored within T against the mean of the
+samples after the restart. Through the block at the reduced set and the lowest limits, against
+the reading and with the restart's pins cycle worked out by hand: SHUT_LIMIT - 1 refusals
+(self-gated and held mixed) not restarting and SHUT_LIMIT restarting, a trigger with and without
+a sample and an admission clearing the count, gaps (one of 3 SHUT_LIMIT clocks) holding it, a
+trigger's hold of HOLD_MAX not counted, a train of retriggered holds never restarting, a flush
+(the model's counter cleared at it) and a reset in a run; at SHUT_LIMIT = HOLD_MAX + 2 one
+exceeding sample and its hold never restarting, two in a row restarting; at SHUT_LIMIT = G + 1
+the decision slot of the restart clock (admitted entering the line, withdrawn by the run's first
+sample); after every restart, in every run, the next valid slot admitted unless it has a
+trigger; and 18 random sessions at the lowest limits (DATA_W 4, AVG_LOG2_MAX 1, SHUT_LIMIT 3
+among them), which must restart at least once. The model raises (AssertionError) where the
+specification says a thing never happens: the hold counter below the trigger-hold counter, the
+shut counter above SHUT_LIMIT - 1, an admitted slot in a trigger's hold, an admitted s2 slot in a
+restart clock.
+
 ## Model interface
 
-- `Params(data_w, avg_log2_max, pre_guard_max, hold_max)` with the derived constants of
-  `opah_baseline_pkg` (`s_w`, `diff_w`, `n_w`, `g_w`, `h_w`, `avg_pin_w`, `guard_pin_w`,
-  `hold_pin_w`, `ring_samples`, `ram_depth`, `ram_width`, `latency_extra`), `derived()` by the
-  package's names, `generics()`; `DEFAULT` and `REDUCED`; `pin_widths(params)` and
+- `Params(data_w, avg_log2_max, pre_guard_max, hold_max, shut_limit=4096)` with the derived
+  constants of `opah_baseline_pkg` (`s_w`, `diff_w`, `n_w`, `g_w`, `h_w`, `shut_w`, `avg_pin_w`,
+  `guard_pin_w`, `hold_pin_w`, `ring_samples`, `ram_depth`, `ram_width`, `latency_extra`),
+  `derived()` by the package's names, `generics()` (`SHUT_LIMIT` last); `DEFAULT` and `REDUCED`
+  (`shut_limit=32`); a set outside the Parameters table raises ValueError; `pin_widths(params)`
+  and
   `output_widths(params)` give every port's width.
 - Units: `capture(params, avg_log2, gate_threshold, gate_hold, pre_guard) -> (Working, clamped)`;
   `exceeds(params, x, b, T)` (abs(x 2^A - b) > T 2^A, DIFF_W checked); `Gate` (`step` gives
-  withdraw, admit, self-gate, held; the hold counter); `Guard` (PRE_GUARD_MAX entries, the tap at
+  withdraw, admit, self-gate, held and the shut limit's restart; `hold`, `trig_hold` and `shut`,
+  the three counters; `in_trig_hold` of the last slot); `Guard` (PRE_GUARD_MAX entries, the tap at
   G, the decision slot s2); `Window` (`step(admit, x, N, restart, epoch)`: the ring in RAM_DEPTH
   words of two with tags, the combining register, the RAM read data, read and odd registers, the
   history registers, S, b, the fill count; `trace` the write, read and leaving sample of the last
@@ -65,20 +96,25 @@ state.
   set, clamp), the output registered at the edge (pins cycle, G, x, b, full), the admission (index,
   leaving sample, its source), the withdraw (trigger or self-gate, with or without a sample, in a
   hold), the s1 slot's admit mark and hold, the line's samples cleared, the samples dropped by a
-  flush and the one discarded in a flush clock, the hold counter after the edge.
+  flush and the one discarded in a flush clock, the hold, trigger-hold and shut counters after
+  the edge (`hold`, `trig_hold`, `shut`), whether the s1 slot was in a trigger's hold
+  (`in_trig_hold`) and `shut_restart`: the gate's restart, which restarts the window at that edge
+  as a flush does (a new tag number for the ring) and drops nothing.
   `play(params, lines) -> (outputs, events)` runs a list of pin dicts.
 - `check_model.golden(params, lines) -> (outputs, record)`: the same outputs from the
   sample-level reading, and the record: the epochs, every segment (capture) with its working
-  values and clamp and its samples, every sample with its decision (self_gate, held, withdrawn,
-  admit), its window (full, b), its restored value and saturation and its fate (out with its
+  values and clamp and its samples, every sample with its decision (self_gate, held,
+  in_trig_hold, withdrawn, admit, restart), its window (full, b), its restored value and
+  saturation and its fate (out with its
   output cycle, dropped by a flush, cut by a reset or the end), every withdraw, the discarded and
-  unregistered samples, the clamps. `check_model.compare(params, lines, label)` compares the two
-  in every cycle.
+  unregistered samples, the clamps, the restarts (pins cycles of the restarting samples).
+  `check_model.compare(params, lines, label)` compares the two in every cycle.
 
 ## Vector format
 
 One file per case, `<case>.vec`. Lines starting with `#` are comments: the generator and case with
-its seed, `# params DATA_W=.. AVG_LOG2_MAX=.. PRE_GUARD_MAX=.. HOLD_MAX=..`, `# SUMMARY ...`, and
+its seed, `# params DATA_W=.. AVG_LOG2_MAX=.. PRE_GUARD_MAX=.. HOLD_MAX=.. SHUT_LIMIT=..`,
+`# SUMMARY ...`, and
 `# fields ...`. Each other line is one clock cycle: 20 hexadecimal fields separated by one space,
 each ceil(width / 4) digits of its port (signed fields two's complement at the port's width):
 
@@ -116,10 +152,12 @@ header and in `summary.txt` of the folder:
 | latency, guard | out_valid cycle minus the sample's pins cycle minus its G (min..max over every output: 3..3), and G of those samples |
 | captures, clamps, n_values | settings captures (reset releases and flushes), captures that clamped, the N values captured |
 | triggers, trig_in_gap, self_gates, retriggers | registered triggers (not in a flush clock), those without a sample, self-gating samples, withdraws while the hold was running |
+| restarts | the shut limit's restarts of the window |
 | held, withdrawn, out_trig | output samples held by the hold; output samples withdrawn (not held) by a later trigger or self-gate or their own; out_trig clocks |
 | dropped, discarded, cut, in_reset | samples in flight at a flush; samples in a flush clock; registered but cut by a reset or the end of the pins; not registered (reset and release clocks) |
 | rst_pulses | the cycles (0-based clock lines of the `.vec`) whose `rst_n` low is a pulse inside the cycle, comma-separated, or none; each lies between two cycles with `rst_n` high |
 | max_baseline_dev, dev_samples | drift cases: the largest abs(baseline_value - ref) / 2^A in LSB (four decimals) over the restored output samples, and their count; `none` and 0 in the other cases |
+| recover_from, recover_band | shut cases: the pins cycle from which the Shut limit's bound requires every sample restored (the first refused sample, from the case's own inputs, plus SHUT_LIMIT + 2^N), and T; `none` in the other cases |
 
 ## Cases
 
@@ -133,11 +171,15 @@ case's seeded generator.
 `const_noise`, `drift_ramp`, `drift_sine`, `pulses_trig`, `pulses_selfgate` (with the threshold's
 edge: abs(x - b) = T admitted, T + 1 gated), `withdraw`, `n_zero` (N = 0 and 1), `n_max`,
 `full_scale`, `valid_gaps`, `flush_mid`, `reset_mid`, `reset_pulse`, `settings`, `status_race`,
-`random`: each
+`random`, `shut_step` (a step of 4 T with no trigger), `shut_drift` (a rising baseline through a
+trigger's hold of HOLD_MAX): each
 file's docstring says what it drives; most have a `check` of their own on the record.
 
-Last run (`make test-baseline-model`): 16 cases, 39,589 cycles at the default set and 10,707 at
-the reduced set, about 7 s; out_valid G + 3 clocks after in_valid in every output; the largest
+Last run (`make test-baseline-model`): 18 cases, 78,669 cycles at the default set and 15,511 at
+the reduced set, about 33 s (check_model.py alone about 16 s); the shut restarts: one in each shut
+case at both sets and 7 in `random` at the reduced set; the bound from cycle 4,517 (shut_step) and
+5,594 (shut_drift) within 30 LSB at the default set, 445 and 473 within 8 at the reduced set;
+out_valid G + 3 clocks after in_valid in every output; the largest
 deviation of baseline_value from the true baseline 33.3564 LSB (drift_ramp) and 182.1064 LSB
 (drift_sine) at the default set, 0.6250 and 0.7500 LSB at the reduced set. The default figures
 are the window's lag on the drift while pulses hold it (about 80 to 110 clocks a pulse, at slopes
