@@ -28,13 +28,15 @@ bind opah_baseline opah_baseline_checker #(
     .baseline_valid(baseline_valid),
     .baseline_value(baseline_value),
     .sat_sticky    (sat_sticky),
-    .config_error  (config_error)
+    .config_error  (config_error),
+    .restart_s1    (gate_window_restart_s1)
 );
 
 bind opah_baseline_gate opah_baseline_gate_checker #(
     .DATA_W      (DATA_W),
     .AVG_LOG2_MAX(AVG_LOG2_MAX),
-    .HOLD_MAX    (HOLD_MAX)
+    .HOLD_MAX    (HOLD_MAX),
+    .SHUT_LIMIT  (SHUT_LIMIT)
 ) u_gate_checker (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -48,7 +50,10 @@ bind opah_baseline_gate opah_baseline_gate_checker #(
     .window_baseline(window_gate_baseline),
     .withdraw_s1    (gate_guard_withdraw_s1),
     .admit_s1       (gate_guard_admit_s1),
-    .hold_q         (gate_hold_q)
+    .restart_s1     (gate_window_restart_s1),
+    .hold_q         (gate_hold_q),
+    .trig_hold_q    (gate_trig_hold_q),
+    .shut_count_q   (gate_shut_count_q)
 );
 
 bind opah_baseline_guard opah_baseline_guard_checker #(
@@ -78,7 +83,8 @@ bind opah_baseline_window opah_baseline_window_checker #(
 ) u_window_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .restart    (input_all_flush_s1),
+    .flush_s1   (input_all_flush_s1),
+    .restart_s1 (gate_window_restart_s1),
     .avg_log2   (settings_window_avg_log2),
     .admit_s2   (guard_window_admit_s2),
     .data_s2    (guard_window_data_s2),

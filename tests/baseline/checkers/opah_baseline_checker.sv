@@ -1,8 +1,8 @@
 // opah_baseline_checker: concurrent SVA on the opah_baseline pins, the proofs' twins: out_valid
 // G + 3 clocks after in_valid unless a flush or reset dropped the sample; restored_ok never before
-// 2^N admissions since the reset or capture; baseline_value the window's plain sum times 2^(A-N);
-// out_data the clamped rounded x - b, never wrapped; the flags with out_valid, held and quiet
-// outputs, the sticky flags; and the test plan's cover points seen at the pins. Pins only.
+// 2^N admissions since the reset, capture or restart; baseline_value the window's plain sum times
+// 2^(A-N); out_data the clamped rounded x - b, never wrapped; the flags with out_valid, held and
+// quiet outputs, the sticky flags; the cover points seen at the pins. Pins and the gate's restart.
 module opah_baseline_checker #(
     parameter  int DATA_W        = opah_baseline_pkg::DATA_W_DEFAULT,
     parameter  int AVG_LOG2_MAX  = opah_baseline_pkg::AVG_LOG2_MAX_DEFAULT,
@@ -33,7 +33,10 @@ module opah_baseline_checker #(
     input logic                          baseline_valid,
     input logic signed [        S_W-1:0] baseline_value,
     input logic                          sat_sticky,
-    input logic                          config_error
+    input logic                          config_error,
+    // the gate's shut-limit restart of the window (the gate checker checks when it comes): it
+    // drops nothing, so the pins show it only as the window filling again
+    input logic                          restart_s1
 );
 
   // The specification's depth beyond the admission line, stated here rather than read from the
@@ -183,10 +186,16 @@ module opah_baseline_checker #(
   ))
   else $error("out_data or out_sat changed while out_valid was low");
 
-  // The reference window: the samples of the out_admitted outputs since the last reset or
-  // capture, the last 2^N of them and their plain sum, as the window stood in the clock before
-  // (a capture on the pins of cycle t restarts it at edge t + 2; the outputs show it from t + 3);
-  // emptied at once by rst_n, as the block's window is.
+  // The reference window: the samples of the out_admitted outputs since the last reset, capture
+  // or restart, the last 2^N of them and their plain sum, as the window stood in the clock before
+  // (a capture on the pins of cycle t, or a restart in the s1 clock t + 1, restarts it at edge
+  // t + 2; the outputs show it from t + 3); emptied at once by rst_n, as the block's window is.
+  logic restart_history;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) restart_history <= 1'b0;
+    else restart_history <= restart_s1;
+  end
+
   longint window_samples[$];
   longint window_sum;
   longint plain_sum;
@@ -214,6 +223,12 @@ module opah_baseline_checker #(
       plain_sum    <= 0;
       window_count <= 0;
       window_n     <= avg_history[1];
+    end else if (restart_history) begin
+      // the working N stays
+      window_samples.delete();
+      window_sum   <= 0;
+      plain_sum    <= 0;
+      window_count <= 0;
     end else if (out_admitted) begin
       longint sum;
       sum = window_sum + longint'(expected_x);
@@ -227,11 +242,17 @@ module opah_baseline_checker #(
 
   assign window_full = window_count >= (1 << window_n);
 
-  // restored_ok never high before 2^N admissions since the reset or capture; exactly, out_valid
-  // with the window full, and baseline_valid is the window full.
+  // restored_ok never high before 2^N admissions since the reset, capture or restart; exactly,
+  // out_valid with the window full, and baseline_valid is the window full.
   a_restored_ok_filled :
   assert property (@(posedge clk) disable iff (!checks_on) restored_ok |-> window_full)
   else $error("restored_ok after %0d admissions at N %0d", window_count, window_n);
+
+  // The decision slot of a restart clock is never an admitted one (the window would drop it).
+  a_restart_drops_no_admission :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      restart_history |-> !out_admitted)
+  else $error("out_admitted with the sample decided in the clock of a restart");
 
   a_restored_ok_exact :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)

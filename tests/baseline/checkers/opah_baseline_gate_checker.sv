@@ -1,14 +1,17 @@
 // opah_baseline_gate_checker: bound to every opah_baseline_gate. Withdraw is the slot's trigger or
 // the exact test abs(x 2^A - b) > T 2^A of a valid sample with the window full; admit is valid,
-// not withdrawn, not held; a withdraw loads H, the counter never exceeds H, counts down by one
-// otherwise and a flush empties it. Cover points: a self-gating sample, the exact equality (not
-// gated), a retrigger, a hold of HOLD_MAX that runs out.
+// not withdrawn, not held; the hold and trigger-hold counters load H and count down, the hold
+// never above H nor below the trigger hold, cleared by a restart; the shut limit from the checker's
+// own count of refused samples in a row outside a trigger's hold. Cover: the plan's gate points.
 module opah_baseline_gate_checker #(
     parameter  int DATA_W       = 16,
     parameter  int AVG_LOG2_MAX = 10,
     parameter  int HOLD_MAX     = 1023,
+    parameter  int SHUT_LIMIT   = 4096,
     localparam int S_W          = DATA_W + AVG_LOG2_MAX,
-    localparam int H_W          = $clog2(HOLD_MAX + 1)
+    localparam int H_W          = $clog2(HOLD_MAX + 1),
+    // the shut counter holds 0 .. SHUT_LIMIT - 1
+    localparam int SHUT_W       = $clog2(SHUT_LIMIT)
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -22,8 +25,11 @@ module opah_baseline_gate_checker #(
     input logic signed [   S_W-1:0] window_baseline,
     input logic                     withdraw_s1,
     input logic                     admit_s1,
-    // the unit's hold counter
-    input logic        [   H_W-1:0] hold_q
+    input logic                     restart_s1,
+    // the unit's hold, trigger-hold and shut counters
+    input logic        [   H_W-1:0] hold_q,
+    input logic        [   H_W-1:0] trig_hold_q,
+    input logic        [SHUT_W-1:0] shut_count_q
 );
 
   // Flops start from random values, so the checks start after two clock edges in reset; a run that
@@ -82,16 +88,22 @@ module opah_baseline_gate_checker #(
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n) !flush_s1 |-> hold_q <= hold)
   else $error("gate: hold counter %0d above H = %0d", hold_q, hold);
 
+  // A withdraw loads H, unless its slot restarts the window: a restart clears the hold.
   a_withdraw_loads_h :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
-      !flush_s1 && withdraw_s1 |=> hold_q == $past(
+      !flush_s1 && withdraw_s1 && !restart_s1 |=> hold_q == $past(
       hold
   ))
   else $error("gate: hold counter %0d after a withdraw, H was %0d", hold_q, $past(hold));
 
+  a_restart_clears_hold :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      !flush_s1 && restart_s1 |=> hold_q == '0)
+  else $error("gate: hold counter %0d after a restart, 0 expected", hold_q);
+
   a_hold_counts_down :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
-      !flush_s1 && !withdraw_s1 && hold_q != '0 |=> hold_q == $past(
+      !flush_s1 && !withdraw_s1 && !restart_s1 && hold_q != '0 |=> hold_q == $past(
       hold_q
   ) - 1'b1)
   else $error("gate: hold counter %0d, one below %0d expected", hold_q, $past(hold_q));
@@ -102,8 +114,136 @@ module opah_baseline_gate_checker #(
   else $error("gate: hold counter %0d without a withdraw", hold_q);
 
   a_flush_empties :
-  assert property (@(posedge clk) disable iff (!checks_on || !rst_n) flush_s1 |=> hold_q == '0)
-  else $error("gate: hold counter %0d after a flush", hold_q);
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      flush_s1 |=> hold_q == '0 && trig_hold_q == '0 && shut_count_q == '0)
+  else
+    $error(
+        "gate: after a flush hold %0d, trigger hold %0d, shut counter %0d",
+        hold_q,
+        trig_hold_q,
+        shut_count_q
+    );
+
+  // The trigger-hold counter: only a trigger loads H; otherwise it counts down to 0.
+  a_trig_hold_loads_h :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      !flush_s1 && slot_trig_s1 |=> trig_hold_q == $past(
+      hold
+  ))
+  else
+    $error("gate: trigger-hold counter %0d after a trigger, H was %0d", trig_hold_q, $past(hold));
+
+  a_trig_hold_counts_down :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      !flush_s1 && !slot_trig_s1 && trig_hold_q != '0 |=> trig_hold_q == $past(
+      trig_hold_q
+  ) - 1'b1)
+  else
+    $error(
+        "gate: trigger-hold counter %0d, one below %0d expected", trig_hold_q, $past(trig_hold_q)
+    );
+
+  a_trig_hold_stays_zero :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      !flush_s1 && !slot_trig_s1 && trig_hold_q == '0 |=> trig_hold_q == '0)
+  else $error("gate: trigger-hold counter %0d without a trigger", trig_hold_q);
+
+  // Both counters load H at a trigger and count down alike; only the hold counter is loaded by
+  // self-gating, so a slot in a trigger's hold is held.
+  a_hold_covers_trig_hold :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n) hold_q >= trig_hold_q)
+  else $error("gate: hold counter %0d below the trigger-hold counter %0d", hold_q, trig_hold_q);
+
+  a_shut_count_range :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      int'(shut_count_q) <= SHUT_LIMIT - 1)
+  else $error("gate: shut counter %0d above SHUT_LIMIT - 1 = %0d", shut_count_q, SHUT_LIMIT - 1);
+
+  // The shut limit in the unit's port terms, from the checker's own count: the valid slots refused
+  // in a row (not admitted) with no trigger and outside a trigger's hold, a trigger's hold being
+  // the checker's own count of H clocks after each trigger slot. A flush, a trigger or an
+  // admission ends the run; an empty slot or a refused one in a trigger's hold leaves it. A
+  // restart does not end it: the window restarts (empty, so no self-gating) and the hold is
+  // cleared, so the next valid slot without a trigger is admitted and the run never exceeds
+  // SHUT_LIMIT. That needs the window's side, as the shut bound proof assumes it: not full from
+  // the restart to the next valid slot. opah_baseline_window gives it; where a bench's window
+  // does not, the bound is not asserted for the rest of that run.
+  int own_trig_hold_q;
+  int own_run_q;
+  bit own_in_trig_hold;
+  bit own_counted;
+  bit own_clear;
+  bit expect_restart;
+  bit restart_pending_q;
+  bit window_followed_q;
+  bit window_followed;
+  assign own_in_trig_hold = own_trig_hold_q != 0;
+  assign own_counted = !flush_s1 && slot_valid_s1 && !slot_trig_s1 && !admit_s1
+      && !own_in_trig_hold;
+  assign own_clear = flush_s1 || slot_trig_s1 || (slot_valid_s1 && admit_s1);
+  // Every SHUT_LIMIT-th refusal of the run restarts (only the first, where the window follows).
+  assign expect_restart = own_counted && own_run_q % SHUT_LIMIT == SHUT_LIMIT - 1;
+  assign window_followed = window_followed_q && !(restart_pending_q && window_full);
+
+  // Cleared at once by rst_n, as the unit's counters are.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_trig_hold_q   <= 0;
+      own_run_q         <= 0;
+      restart_pending_q <= 1'b0;
+      window_followed_q <= 1'b1;
+    end else begin
+      if (flush_s1) own_trig_hold_q <= 0;
+      else if (slot_trig_s1) own_trig_hold_q <= int'(hold);
+      else if (own_in_trig_hold) own_trig_hold_q <= own_trig_hold_q - 1;
+      if (own_clear) own_run_q <= 0;
+      else if (own_counted) own_run_q <= own_run_q + 1;
+      // a restart with no valid slot, trigger or flush since
+      if (restart_s1 && !flush_s1) restart_pending_q <= 1'b1;
+      else if (flush_s1 || slot_trig_s1 || slot_valid_s1) restart_pending_q <= 1'b0;
+      window_followed_q <= own_clear || window_followed;
+    end
+  end
+
+  a_shut_bound :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      window_followed |-> !(own_counted && own_run_q >= SHUT_LIMIT))
+  else
+    $error(
+        "gate: %0d valid samples refused in a row outside a trigger's hold, SHUT_LIMIT is %0d",
+        own_run_q + 1,
+        SHUT_LIMIT
+    );
+
+  a_restart_at_limit :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      !flush_s1 |-> restart_s1 == expect_restart)
+  else
+    $error(
+        "gate: restart %0b at the %0d-th refused sample in a row outside a trigger's hold (%0s)",
+        restart_s1,
+        own_run_q + int'(own_counted),
+        own_counted ? "counted" : "not counted"
+    );
+
+  a_no_restart_in_flush :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n) flush_s1 |-> !restart_s1)
+  else $error("gate: restart in a flush clock");
+
+  // The restart ends the shut: the first valid slot after it, unless a trigger or a flush acts
+  // first or on it, is admitted (the shut bound proof's own property, with its window side).
+  a_admit_after_restart :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      restart_pending_q && window_followed && !flush_s1 && slot_valid_s1 && !slot_trig_s1
+      |-> admit_s1)
+  else $error("gate: the first valid sample after a restart is refused (hold %0d)", hold_q);
+
+  // The unit's shut counter is the specification's table: the checker's run, 0 again at each
+  // restart.
+  a_shut_count_table :
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
+      int'(shut_count_q) == own_run_q % SHUT_LIMIT)
+  else $error("gate: shut counter %0d, the refused run gives %0d", shut_count_q, own_run_q);
 
   // ---------------------------------------------------------------------------------------------
   // Cover points of the test plan.
@@ -113,6 +253,11 @@ module opah_baseline_gate_checker #(
     C_SELF_GATE_EQUAL,
     C_RETRIGGER,
     C_HOLD_MAX,
+    C_SHUT_RESTART,
+    C_SHUT_CLEAR_ADMIT,
+    C_SHUT_CLEAR_TRIGGER,
+    C_SHUT_GAP,
+    C_SHUT_IN_TRIG_HOLD,
     COVER_COUNT
   } cover_point_e;
 
@@ -123,6 +268,12 @@ module opah_baseline_gate_checker #(
   assign cover_now[C_RETRIGGER] = !flush_s1 && withdraw_s1 && hold_q != '0;
   assign cover_now[C_HOLD_MAX] = !flush_s1 && !withdraw_s1 && hold_q == H_W'(1)
       && int'(hold) == HOLD_MAX;
+  assign cover_now[C_SHUT_RESTART] = !flush_s1 && restart_s1 && window_full;
+  assign cover_now[C_SHUT_CLEAR_ADMIT] = !flush_s1 && admit_s1 && shut_count_q != '0;
+  assign cover_now[C_SHUT_CLEAR_TRIGGER] = !flush_s1 && slot_trig_s1 && shut_count_q != '0;
+  assign cover_now[C_SHUT_GAP] = !flush_s1 && !slot_valid_s1 && !slot_trig_s1 && shut_count_q != '0;
+  assign cover_now[C_SHUT_IN_TRIG_HOLD] = !flush_s1 && slot_valid_s1 && !admit_s1
+      && !slot_trig_s1 && trig_hold_q != '0;
 
   logic cover_on;
   assign cover_on = checks_on && rst_n;
@@ -146,6 +297,16 @@ module opah_baseline_gate_checker #(
   cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_RETRIGGER]);
   c_hold_max :
   cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_HOLD_MAX]);
+  c_shut_restart :
+  cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_RESTART]);
+  c_shut_clear_admit :
+  cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_CLEAR_ADMIT]);
+  c_shut_clear_trigger :
+  cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_CLEAR_TRIGGER]);
+  c_shut_gap :
+  cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_GAP]);
+  c_shut_in_trig_hold :
+  cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_IN_TRIG_HOLD]);
 
   final begin
     cover_point_e point;

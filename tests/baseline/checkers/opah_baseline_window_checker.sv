@@ -1,8 +1,8 @@
 // opah_baseline_window_checker: bound to every opah_baseline_window. With its own ring of the
-// samples admitted since the restart: S the running sum of the last min(K, 2^N) (and a plain sum
-// at a ring of 64 or fewer), b = S 2^(A-N), full = K >= 2^N; RAM writes exactly at odd admissions
-// ({x_k, x_k-1} at k >> 1), reads exactly at the even ones of the read-ahead (N >= 2,
-// k >= 2^N - 2, word ((k + 2 - 2^N) mod 2^A) >> 1). Cover points: the test plan's window points.
+// samples admitted since the restart (a flush or the gate's): S the running sum of the last
+// min(K, 2^N) (and a plain sum at a ring of 64 or fewer), b = S 2^(A-N), full = K >= 2^N; RAM
+// writes exactly at odd admissions ({x_k, x_k-1} at k >> 1), reads exactly at the even ones of the
+// read-ahead (N >= 2, k >= 2^N - 2, word ((k + 2 - 2^N) mod 2^A) >> 1). Cover: the window points.
 module opah_baseline_window_checker #(
     parameter  int DATA_W       = 16,
     parameter  int AVG_LOG2_MAX = 10,
@@ -14,7 +14,8 @@ module opah_baseline_window_checker #(
 ) (
     input logic                         clk,
     input logic                         rst_n,
-    input logic                         restart,
+    input logic                         flush_s1,
+    input logic                         restart_s1,
     input logic        [       N_W-1:0] avg_log2,
     input logic                         admit_s2,
     input logic signed [    DATA_W-1:0] data_s2,
@@ -53,12 +54,15 @@ module opah_baseline_window_checker #(
     return int'(position % longint'(RING));
   endfunction
 
+  // Either restarts the window, and wins over an admission in the same clock.
+  logic            restart;
   logic            admission;
   int unsigned     window_size;
   longint unsigned admission_index;
   longint          leaving;
   longint          plain_sum;
   longint          expect_baseline;
+  assign restart = flush_s1 || restart_s1;
   assign admission = admit_s2 && !restart;
   assign window_size = 1 << avg_log2;
   assign admission_index = admitted_q;
