@@ -1,14 +1,20 @@
-# Gate unit bench: opah_baseline_gate against a reference of the specification's withdraw, admit
-# and hold rules, at the default set (DATA_W 16, AVG_LOG2_MAX 10, HOLD_MAX 1023), the reduced set
-# (8, 3, 15) and the smallest hold (HOLD_MAX 1, DATA_W 4, AVG_LOG2_MAX 1), each on a fixed seed.
+# Gate unit bench: opah_baseline_gate against a reference of the specification's withdraw, admit,
+# hold, trigger-hold and shut limit rules, at the default set (DATA_W 16, AVG_LOG2_MAX 10,
+# HOLD_MAX 1023, SHUT_LIMIT 4096), the reduced set (8, 3, 15, 32), the smallest hold with the
+# lowest legal limit (HOLD_MAX 1, SHUT_LIMIT 3; DATA_W 4, AVG_LOG2_MAX 1), the lowest legal
+# limit at the default hold (HOLD_MAX 1023, SHUT_LIMIT 1025; DATA_W 12, AVG_LOG2_MAX 6) and the
+# widest counters (HOLD_MAX 65534, SHUT_LIMIT 65536, the largest legal pair; DATA_W 16,
+# AVG_LOG2_MAX 12), each on a fixed seed.
 BASELINE_GATE_BUILD := $(BUILD)/baseline-gate
 BASELINE_GATE_RTL = $(addprefix $(RTL_DIR)/,opah_baseline_pkg.sv opah_baseline_gate.sv)
 BASELINE_GATE_TB := tests/common/tb_xorshift_pkg.sv tests/common/tb_verdict_pkg.sv \
   tests/baseline/unit/gate/tb_opah_baseline_gate.sv
 BASELINE_GATE_CONFIGS := \
-  default:DATA_W=16,AVG_LOG2_MAX=10,HOLD_MAX=1023,SEED=401 \
-  reduced:DATA_W=8,AVG_LOG2_MAX=3,HOLD_MAX=15,SEED=402 \
-  smallest:DATA_W=4,AVG_LOG2_MAX=1,HOLD_MAX=1,SEED=403
+  default:DATA_W=16,AVG_LOG2_MAX=10,HOLD_MAX=1023,SHUT_LIMIT=4096,SEED=401 \
+  reduced:DATA_W=8,AVG_LOG2_MAX=3,HOLD_MAX=15,SHUT_LIMIT=32,SEED=402 \
+  smallest:DATA_W=4,AVG_LOG2_MAX=1,HOLD_MAX=1,SHUT_LIMIT=3,SEED=403 \
+  lowest_limit:DATA_W=12,AVG_LOG2_MAX=6,HOLD_MAX=1023,SHUT_LIMIT=1025,SEED=404 \
+  widest:DATA_W=16,AVG_LOG2_MAX=12,HOLD_MAX=65534,SHUT_LIMIT=65536,SEED=405
 
 .PHONY: test-baseline-gate
 test-baseline-gate:

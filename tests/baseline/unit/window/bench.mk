@@ -1,8 +1,9 @@
 # Window unit bench: opah_baseline_window against the bench's own queue of the admitted samples
-# and its plain sum, with the RAM checker bound: at the default set (DATA_W 16, AVG_LOG2_MAX 10,
-# 512 x 32 in two macro tiles of the project's macro model; every N), at one tile (AVG_LOG2_MAX 9;
-# N = 0, 1, 2, 8 and 9 swept), at the reduced set (8, 3: flops, every N) and at the smallest
-# window (DATA_W 4, AVG_LOG2_MAX 1: one word, every N), each on a fixed seed.
+# and its plain sum, restarted by the flush, by the gate's shut limit or by both, with the RAM
+# checker bound: at the default set (DATA_W 16, AVG_LOG2_MAX 10, 512 x 32 in two macro tiles of
+# the project's macro model; every N), at one tile (AVG_LOG2_MAX 9; N = 0, 1, 2, 8 and 9 swept),
+# at the reduced set (8, 3: flops, every N) and at the smallest window (DATA_W 4, AVG_LOG2_MAX 1:
+# one word, every N), each on a fixed seed.
 BASELINE_WINDOW_BUILD := $(BUILD)/baseline-window
 BASELINE_WINDOW_RTL = $(addprefix $(RTL_DIR)/,opah_baseline_pkg.sv opah_ram_flop_array.sv \
   opah_ram_sky130_tiles.sv opah_ram_1r1w.sv opah_baseline_window.sv) $(baseline_MODELS)

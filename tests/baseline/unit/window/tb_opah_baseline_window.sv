@@ -1,8 +1,9 @@
 // tb_opah_baseline_window: unit bench of the averaging window against the bench's own queue of
 // the samples admitted since the last restart or reset (Window): in every clock S is the plain sum
 // of the last min(K, 2^N), b = S 2^(A-N), full = K >= 2^N. Admissions every clock, every other and
-// at random with long gaps; full scale of both signs; restarts with a new N (an admission in the
-// restart clock is none); resets; the RAM checker bound.
+// at random with long gaps; full scale of both signs; restarts by the flush, by the gate's shut
+// limit and by both, with a new N (an admission in the restart clock is none); resets; the RAM
+// checker bound.
 module tb_opah_baseline_window #(
     parameter int DATA_W = 8,
     parameter int AVG_LOG2_MAX = 3,
@@ -31,6 +32,7 @@ module tb_opah_baseline_window #(
   logic                     clk;
   logic                     rst_n;
   logic                     input_all_flush_s1;
+  logic                     gate_window_restart_s1;
   logic        [   N_W-1:0] settings_window_avg_log2;
   logic                     guard_window_admit_s2;
   logic signed [DATA_W-1:0] guard_window_data_s2;
@@ -45,6 +47,7 @@ module tb_opah_baseline_window #(
       .clk                     (clk),
       .rst_n                   (rst_n),
       .input_all_flush_s1      (input_all_flush_s1),
+      .gate_window_restart_s1  (gate_window_restart_s1),
       .settings_window_avg_log2(settings_window_avg_log2),
       .guard_window_admit_s2   (guard_window_admit_s2),
       .guard_window_data_s2    (guard_window_data_s2),
@@ -77,6 +80,12 @@ module tb_opah_baseline_window #(
   longint fills = 0;
   longint restarts = 0;
   longint restart_admits = 0;
+  longint gate_restarts = 0;
+  longint gate_restart_admits = 0;
+  longint gate_restarts_full = 0;
+  longint gate_restarts_filling = 0;
+  longint gate_restarts_random = 0;
+  longint both_restarts = 0;
   longint resets = 0;
   longint long_gaps = 0;
   longint back_to_back = 0;
@@ -135,17 +144,26 @@ module tb_opah_baseline_window #(
   endtask
 
   // One clock: inputs just after the edge, outputs (the state the last edge left) compared before
-  // the next edge, then the reference takes the edge. A restart wins over an admission.
-  task automatic run_cycle(bit admit, longint data, bit restart = 1'b0);
+  // the next edge, then the reference takes the edge. A restart, by the flush or by the gate (or
+  // both), wins over an admission.
+  task automatic run_cycle(bit admit, longint data, bit restart = 1'b0, bit gate_restart = 1'b0);
     @(posedge clk);
     #(DRIVE_DELAY);
     input_all_flush_s1 = restart;
+    gate_window_restart_s1 = gate_restart;
     guard_window_admit_s2 = admit;
     guard_window_data_s2 = DATA_W'(data);
     settings_window_avg_log2 = N_W'(working_n);
     #(CHECK_DELAY - DRIVE_DELAY);
     check_outputs();
-    if (restart) begin
+    if (gate_restart) begin
+      gate_restarts++;
+      if (admit) gate_restart_admits++;
+      if (admitted_count >= (64'sd1 <<< working_n)) gate_restarts_full++;
+      else if (admitted_count != 0) gate_restarts_filling++;
+      if (restart) both_restarts++;
+    end
+    if (restart || gate_restart) begin
       restarts++;
       if (admit) restart_admits++;
       window.delete();
@@ -170,10 +188,16 @@ module tb_opah_baseline_window #(
     cycle_count++;
   endtask
 
-  // A restart clock (its admission, if any, is not one); the new N from the next clock on, as the
-  // settings unit loads it at the restart's edge.
-  task automatic restart(int new_n, bit with_admit = 1'b0);
-    run_cycle(with_admit, random_data(), 1'b1);
+  typedef enum int {
+    RESTART_FLUSH,
+    RESTART_GATE,
+    RESTART_BOTH
+  } restart_kind_t;
+
+  // A restart clock (its admission, if any, is not one) by the flush, the gate or both; the new N
+  // from the next clock on, as the settings unit loads it at the restart's edge.
+  task automatic restart(int new_n, bit with_admit = 1'b0, restart_kind_t kind = RESTART_FLUSH);
+    run_cycle(with_admit, random_data(), kind != RESTART_GATE, kind != RESTART_FLUSH);
     working_n = new_n;
   endtask
 
@@ -200,6 +224,7 @@ module tb_opah_baseline_window #(
     cycle_count += cycles + 1;
     // the first clock out of reset: no admission, no restart, the new N
     input_all_flush_s1 = 1'b0;
+    gate_window_restart_s1 = 1'b0;
     working_n = new_n;
     settings_window_avg_log2 = N_W'(working_n);
     #(CHECK_DELAY - DRIVE_DELAY);
@@ -239,11 +264,12 @@ module tb_opah_baseline_window #(
     end
   endtask
 
-  // One N after a restart: the fill, then enough to wrap the ring twice, in each pattern.
+  // One N after a restart: the fill, then enough to wrap the ring twice, in each pattern; the
+  // restart by the flush, the gate and both in turn.
   task automatic one_n(int n);
     longint size = 64'sd1 <<< n;
     for (int pattern = 0; pattern < 3; pattern++) begin
-      restart(n, pattern == 1);
+      restart(n, pattern == 1, restart_kind_t'(pattern));
       admit_stream(size + 3, pattern);
       admit_stream(2 * RING + 5, 2 - pattern);
     end
@@ -275,13 +301,20 @@ module tb_opah_baseline_window #(
     admit_stream(size / 2 + 1, 0);
     restart(0);
     admit_stream(5, 0);
-    restart(A);
+    restart(A, 1'b0, RESTART_GATE);
     admit_stream(size + 5, 2);
     restart((A > 1) ? A - 1 : A, 1'b1);
+    admit_stream(size + 5, 0);
+    restart(A, 1'b1, RESTART_GATE);
     admit_stream(size + 5, 0);
     // Restarts back to back, with admissions in their clocks.
     restart(2 <= A ? 2 : A, 1'b1);
     restart(A, 1'b1);
+    admit_stream(size + 3, 0);
+    restart(A, 1'b1, RESTART_GATE);
+    restart(A, 1'b1, RESTART_BOTH);
+    restart(A, 1'b1, RESTART_FLUSH);
+    restart(A, 1'b0, RESTART_GATE);
     admit_stream(size + 3, 0);
     // Resets: with the window full and while it fills, with a new N.
     reset_mid(2, A);
@@ -292,6 +325,46 @@ module tb_opah_baseline_window #(
     admit_stream(size + 7, 1);
   endtask
 
+  // The gate's restart (the shut limit) at the N in force, which it does not change: with the
+  // window full and while it fills, at every position of the admission count modulo 4 (even and
+  // odd admissions, the read-ahead's phases), with and without an admission in its clock (the
+  // restart wins), in the clock of the 2^N-th admission, and together with the flush.
+  task automatic gate_restart_n(int n);
+    longint size = 64'sd1 <<< n;
+    restart(n);
+    for (int offset = 0; offset < 4; offset++) begin
+      admit_stream(size + longint'(offset), offset % 3);
+      restart(n, offset % 2 == 1, RESTART_GATE);
+      admit_stream((size > 2) ? size / 2 + longint'(offset) : 1, 0);
+      restart(n, offset % 2 == 0, RESTART_GATE);
+    end
+    // the clock of the admission that would fill the window
+    admit_stream(size - 1, 1);
+    restart(n, 1'b1, RESTART_GATE);
+    admit_stream(size + 3, 0);
+    // both restart inputs at once, with the window full and while filling
+    restart(n, 1'b1, RESTART_BOTH);
+    admit_stream(size + 2, 2);
+    restart(n, 1'b0, RESTART_BOTH);
+    admit_stream((size > 2) ? size / 2 : 1, 0);
+    restart(n, 1'b1, RESTART_BOTH);
+    admit_stream(2 * size + 5, 0);
+    // the gate right after a flush and a flush right after the gate
+    restart(n, 1'b1, RESTART_FLUSH);
+    restart(n, 1'b1, RESTART_GATE);
+    admit_stream(size + 1, 0);
+    restart(n, 1'b1, RESTART_GATE);
+    restart(n, 1'b0, RESTART_FLUSH);
+    admit_stream(2 * size + 3, 2);
+  endtask
+
+  task automatic gate_restart_cases();
+    gate_restart_n(0);
+    gate_restart_n((A >= 1) ? 1 : A);
+    gate_restart_n((A >= 2) ? 2 : A);
+    gate_restart_n(A);
+  endtask
+
   task automatic random_cases();
     int admit_permille = 600;
     for (int index = 0; index < RANDOM_CYCLES; index++) begin
@@ -300,6 +373,9 @@ module tb_opah_baseline_window #(
       if (rng.below(20000) == 0) reset_mid(1 + int'(rng.below(3)), int'(rng.below(A + 1)));
       else if (rng.below(1500) == 0) restart(int'(rng.below(A + 1)), rng.flip());
       else if (rng.below(1000) == 0) begin
+        gate_restarts_random++;
+        restart(working_n, rng.flip(), rng.below(5) == 0 ? RESTART_BOTH : RESTART_GATE);
+      end else if (rng.below(1000) == 0) begin
         long_gaps++;
         repeat (20 + int'(rng.below(80))) run_cycle(1'b0, random_data());
       end else run_cycle(int'(rng.below(1000)) < admit_permille, random_data());
@@ -309,6 +385,7 @@ module tb_opah_baseline_window #(
   initial begin
     string ram_kind;
     input_all_flush_s1 = 1'b0;
+    gate_window_restart_s1 = 1'b0;
     guard_window_admit_s2 = 1'b0;
     guard_window_data_s2 = '0;
     settings_window_avg_log2 = '0;
@@ -320,6 +397,7 @@ module tb_opah_baseline_window #(
     rst_n = 1'b1;
     sweep();
     directed_cases();
+    gate_restart_cases();
     random_cases();
     if (EVERY_N && n_seen.num() != A + 1)
       fail($sformatf("only %0d of the %0d values of N admitted", n_seen.num(), A + 1));
@@ -341,6 +419,17 @@ module tb_opah_baseline_window #(
                fills
            )
            ));
+    if (gate_restarts_full < 4 || gate_restarts_filling < 4 || gate_restart_admits < 4 ||
+        both_restarts < 3 || gate_restarts_random < 5)
+      fail($sformatf(
+           "stimulus too thin: %0d gate restarts full, %0d filling, %0d with an admission, %s",
+           gate_restarts_full,
+           gate_restarts_filling,
+           gate_restart_admits,
+           $sformatf(
+               "%0d together with the flush, %0d at random", both_restarts, gate_restarts_random
+           )
+           ));
     verdict.require_full_run();
     if (RAM_FLOPS) ram_kind = "flops";
     else ram_kind = "macro tiles";
@@ -353,8 +442,12 @@ module tb_opah_baseline_window #(
                        fills, full_checks),
              $sformatf("%0d ring wraps at N = A, S at %0d x MAX %0d times and MIN %0d times, ",
                        ring_wraps, RING, sum_at_max, sum_at_min),
-             $sformatf("%0d restarts (%0d with an admission in their clock), %0d resets, ",
-                       restarts, restart_admits, resets), $sformatf("%0d long gaps", long_gaps)});
+             $sformatf("%0d restarts (%0d with an admission in their clock), %0d of them by ",
+                       restarts, restart_admits, gate_restarts),
+             $sformatf("the gate (%0d full, %0d filling, %0d with an admission, ",
+                       gate_restarts_full, gate_restarts_filling, gate_restart_admits),
+             $sformatf("%0d with the flush, %0d at random), %0d resets, %0d long gaps",
+                       both_restarts, gate_restarts_random, resets, long_gaps)});
     $finish;
   end
 
