@@ -1,6 +1,7 @@
 """opah_baseline top-level vector generator: plays each case of tests/baseline/cases through the
 cycle model, checks it against the sample-level reading in check_model.py, and writes
-<case>.vec, <case>.sum and, for the drift cases, <case>.ref into the given folder.
+<case>.vec, <case>.sum and, for the drift cases, <case>.ref into the given folder. The shut
+cases also set the pins cycle from which the Shut limit's bound requires every sample restored.
 
 usage: gen_vectors.py OUTDIR [--reduced] [--cases NAME ...] [--generics "DATA_W=8 ..."]
 """
@@ -21,7 +22,7 @@ import opah_baseline_model as om  # noqa: E402
 
 CASES = ("const_noise", "drift_ramp", "drift_sine", "pulses_trig", "pulses_selfgate", "withdraw",
          "n_zero", "n_max", "full_scale", "valid_gaps", "flush_mid", "reset_mid", "reset_pulse",
-         "settings", "status_race", "random")
+         "settings", "status_race", "random", "shut_step", "shut_drift")
 
 
 class CaseError(Exception):
@@ -41,6 +42,7 @@ class Recipe:
                        "pre_guard": 0}
         self.truth = {}
         self.drift = False
+        self.recover = None
         self.notes = {}
 
     # --- pins ------------------------------------------------------------------------------
@@ -124,6 +126,39 @@ class Recipe:
                 self.cycle(in_valid=1, in_data=int(value), in_trig=int(offset in trig), **pins)
         return cycles
 
+    def recovery(self, first_refused, band):
+        """The Shut limit's bound for a case whose channel is quiet (a sample every clock, no
+        trigger) from the first refused sample on, on the pins in cycle `first_refused`: every
+        sample from first_refused + SHUT_LIMIT + 2^N on must be restored within `band` LSB of
+        zero. Counted from the case's own inputs and the working N, never from the model."""
+        restored_from = first_refused + self.params.shut_limit + (1 << self.working["N"])
+        self.recover = {"first_refused": first_refused, "from": restored_from, "band": int(band)}
+        return restored_from
+
+    def check_recovery(self, summary, record, since, least):
+        """A shut case's record as the Shut limit says, from the model's own run: no admission
+        from pins cycle `since` (the step or the pulse) until the restart SHUT_LIMIT samples after
+        the first refused one, the window full from recover_from on exactly, and at least `least`
+        samples from there on, each restored within the band."""
+        recover = summary["recover_from"]
+        band = summary["recover_band"]
+        restart = self.recover["first_refused"] + self.params.shut_limit
+        samples = {sample["cycle"]: sample for sample in record["samples"]}
+        admitted = [cycle for cycle, sample in samples.items()
+                    if cycle >= since and sample["admit"]]
+        if not admitted or min(admitted) != restart:
+            first = min(admitted) if admitted else "none"
+            raise ValueError(f"first admission from pins cycle {since} at {first}, the restart "
+                             f"gives {restart}")
+        if samples[recover - 1]["full"] or not samples[recover]["full"]:
+            raise ValueError(f"the window is not full from pins cycle {recover} on exactly")
+        late = [sample for cycle, sample in samples.items() if cycle >= recover]
+        missed = [sample["cycle"] for sample in late if sample["fate"] != "out"
+                  or not sample["full"] or abs(sample["out"]) > band]
+        if len(late) < least or missed:
+            raise ValueError(f"{len(late)} samples from pins cycle {recover}, not restored within "
+                             f"{band}: {missed[:5]}")
+
     # --- signals ---------------------------------------------------------------------------
 
     def level(self, fraction):
@@ -195,6 +230,19 @@ def pulse_cycles(lines):
     return ",".join(str(cycle) for cycle in pulses) if pulses else "none"
 
 
+def quiet_from(lines, recover):
+    """The bound holds only on a quiet channel: from the first refused sample to the end no
+    reset, flush or trigger, and a sample every clock up to the bound's cycle."""
+    first, last = recover["first_refused"], recover["from"]
+    if last >= len(lines):
+        raise CaseError(f"the case ends in cycle {len(lines) - 1}, before its bound {last}")
+    for cycle in range(first, len(lines)):
+        line = lines[cycle]
+        if not line["rst_n"] or line["flush"] or line["in_trig"] \
+                or (cycle <= last and not line["in_valid"]):
+            raise CaseError(f"cycle {cycle} is not quiet, yet the bound counts from cycle {first}")
+
+
 def summarize(params, rec, record):
     """Figures of one case, from the model's clocks and the sample-level record; the .ref rows
     of a drift case."""
@@ -243,6 +291,7 @@ def summarize(params, rec, record):
                            and not withdraw["valid"]),
         "self_gates": sum(withdraw["self_gate"] for withdraw in withdraws),
         "retriggers": sum(withdraw["in_hold"] for withdraw in withdraws),
+        "restarts": sum(event["shut_restart"] for event in events),
         "held": sum(sample["held"] for sample in out_samples),
         "withdrawn": sum(1 for sample in out_samples if sample["withdrawn"]
                          and not sample["held"]),
@@ -275,6 +324,13 @@ def summarize(params, rec, record):
     else:
         summary["max_baseline_dev"] = "none"
         summary["dev_samples"] = 0
+    if rec.recover is not None:
+        quiet_from(lines, rec.recover)
+        summary["recover_from"] = rec.recover["from"]
+        summary["recover_band"] = rec.recover["band"]
+    else:
+        summary["recover_from"] = "none"
+        summary["recover_band"] = "none"
     return summary, ref_rows
 
 

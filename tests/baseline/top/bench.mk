@@ -2,7 +2,9 @@
 # build at the default parameters (the window in macro tiles, the project's macro model) and one at
 # the reduced set (flops), every checker bound; every output every cycle against the model. The
 # PASS line gives, from the pins: outputs per registered sample, latency beyond G (the spec's 3),
-# the drift cases' deviation from the true baseline beside the model's; every cover point hit.
+# the drift cases' deviation from the true baseline beside the model's, the shut cases' recovery
+# (every output from the Shut limit's bound on restored within the band, a miss fails the case);
+# every cover point hit.
 BASELINE_TOP_BUILD ?= $(BUILD)/baseline-top
 BASELINE_TOP_TB_DIR := tests/baseline/top
 # The RTL folder compiled; a copy with a planted fault can be put in its place (with its own
@@ -86,6 +88,26 @@ cat $(1)/*.log | awk '/^FIGURES / { \
     (gmin == "" ? "-" : gmin), (gmax == "" ? "-" : gmax) }'
 endef
 
+# The shut cases' recoveries of one set, "<case> bound <cycle>, restored within the band from
+# <cycle>, largest abs(out_data) <LSB>", from $(1) run folder.
+define baseline_top_recoveries
+cat $(1)/*.log | awk '/^FIGURES / { \
+    for (i = 2; i <= NF; i++) { split($$i, kv, "="); f[kv[1]] = kv[2] } \
+    if (f["recover_from"] != "none") printf "%s%s bound %s, restored within the band from %s," \
+      " largest abs(out_data) %s", (n++ ? "; " : ""), f["case"], f["recover_from"], \
+      f["settled"], f["largest"] } END { if (!n) printf "none" }'
+endef
+
+# The shut cases that passed without a recovery figure in $(1) run folder (a failed one has
+# already failed the set).
+define baseline_top_shut_missing
+for case in $(BASELINE_SHUT_CASES); do \
+  if grep -q "^PASS baseline-top/$$case:" $(1)/$$case.log 2>/dev/null \
+      && ! grep -q "^FIGURES case=$$case .* recover_from=[0-9]" $(1)/$$case.log; then \
+    printf '%s ' $$case; fi; \
+done
+endef
+
 # The drift cases' deviations of one set, "<case> <bench> (model <model>)", from $(1) run folder.
 define baseline_top_deviations
 cat $(1)/*.log | awk '/^FIGURES / { \
@@ -131,6 +153,11 @@ test-baseline-top: $(BASELINE_TOP_BIN) $(BASELINE_TOP_BIN_REDUCED) \
 	    echo "FAIL baseline-top: $$1 set: latency G + $$8..$$9 over $$7 samples, the" \
 	      "specification G + $(BASELINE_TOP_LATENCY_EXTRA)"; fail=1; fi; \
 	done; \
+	for dir in runs runs-reduced; do \
+	  missing=$$($(call baseline_top_shut_missing,$(BASELINE_TOP_BUILD)/$$dir)); \
+	  if [ -n "$$missing" ]; then \
+	    echo "FAIL baseline-top: $$dir: no recovery figure for $$missing"; fail=1; fi; \
+	done; \
 	[ $$fail -eq 0 ] || { echo "test-baseline-top: failed" >&2; exit 1; }; \
 	tput=$$(awk -v o=$$outputs -v s=$$((taken - dropped - cut)) -v o2=$$outputs_r \
 	  -v s2=$$((taken_r - dropped_r - cut_r)) 'BEGIN { printf "%.3f", (o + o2) / (s + s2) }'); \
@@ -145,4 +172,7 @@ test-baseline-top: $(BASELINE_TOP_BIN) $(BASELINE_TOP_BIN_REDUCED) \
 	  "$(BASELINE_TOP_LATENCY_EXTRA); largest abs(baseline_value - true baseline) in LSB" \
 	  "over the restored samples, default: $$($(call baseline_top_deviations,$(BASELINE_TOP_BUILD)/runs));" \
 	  "reduced: $$($(call baseline_top_deviations,$(BASELINE_TOP_BUILD)/runs-reduced));" \
+	  "recovery after a shut, every output from the Shut limit's bound on restored within" \
+	  "the band, default: $$($(call baseline_top_recoveries,$(BASELINE_TOP_BUILD)/runs));" \
+	  "reduced: $$($(call baseline_top_recoveries,$(BASELINE_TOP_BUILD)/runs-reduced));" \
 	  "cover points hit $$(cat $(BASELINE_TOP_BUILD)/cover.txt)"

@@ -1,13 +1,15 @@
 // tb_opah_baseline: top-level bench of opah_baseline. Plays one case's pin vectors from the model,
 // compares every output every cycle and measures the targets from the pins (one sample per clock,
-// latency G + 3, the drift deviation) with pin-level checks of the restore, window, gate and flags
-// and the summary's counts. With +checkers_only a mismatch is counted instead of fatal, so a
-// planted fault shows whether the bound checkers alone catch it; such a run never passes.
+// latency G + 3, the drift deviation, the recovery after a shut) with pin-level checks of the
+// restore, window, gate and flags and the summary's counts. With +checkers_only a mismatch is
+// counted instead of fatal, so a planted fault shows whether the bound checkers alone catch it;
+// such a run never passes.
 module tb_opah_baseline #(
     parameter int DATA_W        = opah_baseline_pkg::DATA_W_DEFAULT,
     parameter int AVG_LOG2_MAX  = opah_baseline_pkg::AVG_LOG2_MAX_DEFAULT,
     parameter int PRE_GUARD_MAX = opah_baseline_pkg::PRE_GUARD_MAX_DEFAULT,
-    parameter int HOLD_MAX      = opah_baseline_pkg::HOLD_MAX_DEFAULT
+    parameter int HOLD_MAX      = opah_baseline_pkg::HOLD_MAX_DEFAULT,
+    parameter int SHUT_LIMIT    = opah_baseline_pkg::SHUT_LIMIT_DEFAULT
 );
   import tb_text_pkg::*;
   import tb_vector_pkg::*;
@@ -36,7 +38,8 @@ module tb_opah_baseline #(
       .DATA_W       (DATA_W),
       .AVG_LOG2_MAX (AVG_LOG2_MAX),
       .PRE_GUARD_MAX(PRE_GUARD_MAX),
-      .HOLD_MAX     (HOLD_MAX)
+      .HOLD_MAX     (HOLD_MAX),
+      .SHUT_LIMIT   (SHUT_LIMIT)
   ) u_dut (
       .clk           (clk),
       .rst_n         (pins.rst_n),
@@ -72,6 +75,16 @@ module tb_opah_baseline #(
     return 1'b1;
   endfunction
 
+  // A count figure of the summary that may be "none" (returns 0 then); a missing figure or any
+  // other text is fatal.
+  function automatic bit optional_count(summary_file model, string key, output int unsigned value);
+    value = 0;
+    if (!model.values.exists(key)) $fatal(1, "%s: no figure '%s'", model.path, key);
+    if (model.values[key] == "none") return 1'b0;
+    value = model.number(key);
+    return 1'b1;
+  endfunction
+
   // A range figure "<min>..<max>" against the model's.
   function automatic bit range_differs(string case_name, string name, string measured,
                                        string expected);
@@ -89,6 +102,12 @@ module tb_opah_baseline #(
     bit checkers_only;
     bit failed;
     bit model_has_deviation;
+    bit has_recovery;
+    int unsigned recover_from;
+    int unsigned recover_band;
+    string recovery_text;
+    string settled_text;
+    string largest_text;
     int ref_probe;
     real model_deviation;
     real deviation;
@@ -131,6 +150,7 @@ module tb_opah_baseline #(
         avg_log2_max: AVG_LOG2_MAX,
         pre_guard_max: PRE_GUARD_MAX,
         hold_max: HOLD_MAX,
+        shut_limit: SHUT_LIMIT,
         s_w: S_W,
         avg_pin_w: AVG_PIN_W,
         hold_pin_w: HOLD_PIN_W,
@@ -140,10 +160,17 @@ module tb_opah_baseline #(
     vectors.load(vec_path, params);
     model = new();
     model.load(sum_path, case_name);
-    driver = new(pins);
+    // The shut cases give the Shut limit's bound and the band; every other case gives none.
+    has_recovery = optional_count(model, "recover_from", recover_from);
+    if (optional_count(model, "recover_band", recover_band) != has_recovery) begin
+      $fatal(1, "%s: recover_from %s with recover_band %s", sum_path, model.text("recover_from"),
+             model.text("recover_band"));
+    end
+    driver  = new(pins);
     monitor = new(pins);
-    board = new(print_limit, checkers_only);
-    meter = new(params, print_limit);
+    board   = new(print_limit, checkers_only, has_recovery);
+    meter   = new(params, print_limit);
+    if (has_recovery) meter.set_recovery(recover_from, longint'(recover_band));
     // The drift cases have a true baseline per output sample, exactly those whose summary has a
     // deviation figure.
     model_has_deviation = model.real_number("max_baseline_dev", model_deviation);
@@ -191,7 +218,46 @@ module tb_opah_baseline #(
     end
     meter.finish();
 
+    // The recovery, from the design's outputs, reported whatever the comparison gave.
     failed = 1'b0;
+    recovery_text = "none";
+    settled_text = "none";
+    largest_text = "none";
+    if (has_recovery) begin
+      settled_text = meter.recovery_settled < 0 ? "none" : $sformatf("%0d", meter.recovery_settled);
+      recovery_text = meter.recovery_settled < 0 ? "the last output not restored within the band" :
+          {"every output restored within the band from pins cycle ", settled_text, " on"};
+      recovery_text = $sformatf(
+          "from pins cycle %0d (the Shut limit's bound), band %0d LSB: %0d output samples, %0d %s",
+          recover_from,
+          recover_band,
+          meter.recovery_count,
+          meter.recovery_restored,
+          $sformatf(
+              "restored, %0d within the band, %0d admitted, largest abs(out_data) %0d LSB; %s",
+              meter.recovery_within,
+              meter.recovery_admitted,
+              meter.recovery_largest,
+              recovery_text
+          )
+      );
+      largest_text = $sformatf("%0d", meter.recovery_largest);
+      $display("RECOVERY baseline-top/%s: %s", case_name, recovery_text);
+      if (meter.recovery_count == 0) begin
+        $display("FAIL baseline-top/%s: recovery: no output sample from the bound on", case_name);
+        failed = 1'b1;
+      end else if (!meter.recovered()) begin
+        $display(
+            "FAIL baseline-top/%s: recovery: %0d of %0d output samples from pins cycle %0d %s",
+            case_name, meter.recovery_count - meter.recovery_restored, meter.recovery_count,
+            recover_from,
+            $sformatf(
+                "not restored, %0d beyond %0d LSB (the first miss of pins cycle %0d), %0d admitted",
+                meter.recovery_count - meter.recovery_within, recover_band,
+                meter.recovery_first_miss, meter.recovery_admitted));
+        failed = 1'b1;
+      end
+    end
     if (board.mismatches != 0) begin
       $display("FAIL baseline-top/%s: %0d mismatching fields in %0d of %0d cycles", case_name,
                board.mismatches, board.mismatch_cycles, board.checked_cycles);
@@ -219,6 +285,9 @@ module tb_opah_baseline #(
     failed |= count_differs(case_name, "valid samples", meter.samples, model.number("inputs"));
     failed |= count_differs(case_name, "captures", meter.captures, model.number("captures"));
     failed |= count_differs(case_name, "clamping captures", meter.clamps, model.number("clamps"));
+    failed |= count_differs(
+        case_name, "shut limit restarts", meter.restarts, model.number("restarts")
+    );
     failed |= count_differs(case_name, "triggers", meter.triggers, model.number("triggers"));
     failed |= count_differs(
         case_name, "triggers without a sample", meter.gap_triggers, model.number("trig_in_gap")
@@ -305,6 +374,7 @@ module tb_opah_baseline #(
             )
         )
     );
+    if (has_recovery) summary = {summary, "; recovery ", recovery_text};
     if (model_has_deviation) begin
       summary = {
         summary,
@@ -325,8 +395,11 @@ module tb_opah_baseline #(
              $sformatf(
                  "latency_count=%0d extra_min=%0d extra_max=%0d guard_min=%0d guard_max=%0d %s",
                  meter.latency_count, meter.extra_min, meter.extra_max, meter.guard_min,
-                 meter.guard_max, $sformatf("deviation=%s model_deviation=%s", deviation_text,
-                                            model.text("max_baseline_dev"))));
+                 meter.guard_max, $sformatf("deviation=%s model_deviation=%s %s", deviation_text,
+                                            model.text("max_baseline_dev"),
+                                            $sformatf("recover_from=%s settled=%s largest=%s",
+                                                      model.text("recover_from"), settled_text,
+                                                      largest_text))));
     $finish;
   end
 

@@ -1,6 +1,7 @@
 // tb_opah_baseline_pkg: classes of the opah_baseline top-level bench: vector, reference and summary
 // readers, pin driver, pin monitor, scoreboard (every expected output every cycle) and the meter of
-// the block's targets and pin-level rules (latency, throughput, restore, window, gate, flags).
+// the block's targets and pin-level rules (latency, throughput, restore, window, gate with its
+// shut limit, flags, the recovery after a shut).
 package tb_opah_baseline_pkg;
   import tb_text_pkg::*;
 
@@ -45,6 +46,7 @@ package tb_opah_baseline_pkg;
     int avg_log2_max;
     int pre_guard_max;
     int hold_max;
+    int shut_limit;
     int s_w;
     int avg_pin_w;
     int hold_pin_w;
@@ -53,11 +55,12 @@ package tb_opah_baseline_pkg;
 
   function automatic string params_line(params_t params);
     return $sformatf(
-        "# params DATA_W=%0d AVG_LOG2_MAX=%0d PRE_GUARD_MAX=%0d HOLD_MAX=%0d",
+        "# params DATA_W=%0d AVG_LOG2_MAX=%0d PRE_GUARD_MAX=%0d HOLD_MAX=%0d SHUT_LIMIT=%0d",
         params.data_w,
         params.avg_log2_max,
         params.pre_guard_max,
-        params.hold_max
+        params.hold_max,
+        params.shut_limit
     );
   endfunction
 
@@ -304,21 +307,24 @@ package tb_opah_baseline_pkg;
 
   // Compares the 10 expected outputs of every cycle with the sampled pins. A mismatch prints every
   // differing field of its cycle with the expected and the observed value and ends the run with
-  // $fatal; with checkers_only it is counted instead.
+  // $fatal; with checkers_only, or in a case with a recovery rule (whose result is reported
+  // whatever the comparison gives), it is counted instead and the bench fails at the end.
   class scoreboard;
     int unsigned mismatches;
     int unsigned mismatch_cycles;
     int unsigned checked_cycles;
     int unsigned max_print;
     bit          checkers_only;
+    bit          keep_going;
     local bit    cycle_failed;
 
-    function new(int unsigned print_limit, bit only_checkers);
+    function new(int unsigned print_limit, bit only_checkers, bit count_only);
       mismatches = 0;
       mismatch_cycles = 0;
       checked_cycles = 0;
       max_print = print_limit;
       checkers_only = only_checkers;
+      keep_going = only_checkers || count_only;
     endfunction
 
     local function automatic void compare_field(int unsigned cycle, int line_number, string name,
@@ -341,7 +347,7 @@ package tb_opah_baseline_pkg;
       checked_cycles++;
       if (cycle_failed) begin
         mismatch_cycles++;
-        if (!checkers_only) begin
+        if (!keep_going) begin
           $fatal(1, "MISMATCH cycle %0d (vector line %0d): the outputs differ from the model's",
                  cycle, line_number);
         end
@@ -357,7 +363,7 @@ package tb_opah_baseline_pkg;
       compare_outputs(cycle, line_number, zero, observed);
       if (cycle_failed) begin
         mismatch_cycles++;
-        if (!checkers_only) begin
+        if (!keep_going) begin
           $fatal(1, "MISMATCH cycle %0d (vector line %0d): an output not 0 while rst_n is low",
                  cycle, line_number);
         end
@@ -407,8 +413,10 @@ package tb_opah_baseline_pkg;
   // flush and window rebuilt from the input pins and the admitted outputs: the latency of every
   // output sample (the registered samples popped in order at each out_valid), the throughput, the
   // restore of every output from its own x and the baseline_value on the pins, the window (S and
-  // full from the admitted outputs), the trigger gate, the sticky flags and, in the drift cases,
-  // the deviation of baseline_value from the true baseline.
+  // full from the admitted outputs, emptied by a capture or the shut limit's restart), the gate
+  // (withdraw, hold, trigger hold and shut counter), the sticky flags, in the drift cases the
+  // deviation of baseline_value from the true baseline and, in the shut cases, the recovery: every
+  // output sample from the bound's pins cycle on restored within the band.
   class target_meter;
     params_t           params;
     int unsigned       max_print;
@@ -445,6 +453,22 @@ package tb_opah_baseline_pkg;
     longint            deviation_max;
     int unsigned       deviation_count;
     int unsigned       reference_used;
+    // The shut limit's restarts of the window, from the gate's rule on the pins.
+    int unsigned       restarts;
+    // Recovery: the output samples whose input was on the pins in cycle recover_from or later,
+    // those of them restored, within the band and admitted, the largest abs(out_data) among them
+    // and the first pins cycle of one that misses; over the whole case, the pins cycle from which
+    // every output is restored within the band (-1 while the last output misses).
+    bit                has_recovery;
+    int unsigned       recover_from;
+    longint            recover_band;
+    int unsigned       recovery_count;
+    int unsigned       recovery_restored;
+    int unsigned       recovery_within;
+    int unsigned       recovery_admitted;
+    longint            recovery_largest;
+    int                recovery_first_miss;
+    int                recovery_settled;
 
     local bit          rst_log                  [$];
     // Per cycle: a reset pulse inside it (rst_n low between its edges, high at both).
@@ -463,6 +487,13 @@ package tb_opah_baseline_pkg;
     local longint      slot_data_log            [$];
     local bit          gate_full_log            [$];
     local longint      gate_baseline_log        [$];
+    // The gate's counters over the s1 clocks, and per pins cycle whether its s1 slot was held and
+    // whether it restarted the window.
+    local int unsigned gate_hold;
+    local int unsigned gate_trig_hold;
+    local int unsigned gate_shut;
+    local bit          slot_held_log            [$];
+    local bit          slot_restart_log         [$];
     local sample_t     in_flight                [$];
     local pin_vector_t previous;
     // The window as the admitted outputs give it, for the capture in force at the output pins.
@@ -506,6 +537,20 @@ package tb_opah_baseline_pkg;
       deviation_max = 0;
       deviation_count = 0;
       reference_used = 0;
+      restarts = 0;
+      has_recovery = 1'b0;
+      recover_from = 0;
+      recover_band = 0;
+      recovery_count = 0;
+      recovery_restored = 0;
+      recovery_within = 0;
+      recovery_admitted = 0;
+      recovery_largest = 0;
+      recovery_first_miss = -1;
+      recovery_settled = -1;
+      gate_hold = 0;
+      gate_trig_hold = 0;
+      gate_shut = 0;
       working = -1;
       window_capture = -1;
       window_sum = 0;
@@ -518,6 +563,20 @@ package tb_opah_baseline_pkg;
     function automatic void set_references(longint values[$]);
       references = values;
       has_reference = 1'b1;
+    endfunction
+
+    // The recovery rule of a shut case: the bound's pins cycle and the band in LSB.
+    function automatic void set_recovery(int unsigned from_cycle, longint band);
+      has_recovery = 1'b1;
+      recover_from = from_cycle;
+      recover_band = band;
+    endfunction
+
+    // Whether the recovery rule holds: at least one output sample from the bound on, every one
+    // restored and within the band, one at least admitted.
+    function automatic bit recovered();
+      return recovery_count != 0 && recovery_restored == recovery_count
+          && recovery_within == recovery_count && recovery_admitted != 0;
     endfunction
 
     local function automatic void error(int unsigned cycle, string text);
@@ -584,7 +643,7 @@ package tb_opah_baseline_pkg;
       end
       if (pins.baseline_valid[0] != expected_valid) begin
         error(cycle, $sformatf(
-              "baseline_valid %0b after %0d admitted outputs since the capture, expected %0b",
+              "baseline_valid %0b after %0d admitted outputs since the last restart, expected %0b",
               pins.baseline_valid[0],
               window_admitted,
               expected_valid
@@ -678,19 +737,15 @@ package tb_opah_baseline_pkg;
               ));
       end
       // The gate's rule: a withdraw (a trigger, or self-gating against the window of its s1
-      // clock) takes its own sample and the G before it and holds the H after it, within one
-      // capture.
+      // clock) takes its own sample and the G before it; the hold counter (gate_slot) holds the
+      // H after it, within one capture, unless the shut limit's restart clears it.
       settings = capture_list[sample.capture];
       withdrawn = 1'b0;
       held = 1'b0;
       for (int offset = 0; offset <= int'(settings.guard); offset++) begin
         if (withdraws(sample.cycle + offset, sample.capture)) withdrawn = 1'b1;
       end
-      for (
-          int offset = 1; offset <= int'(settings.hold) && offset <= int'(sample.cycle); offset++
-      ) begin
-        if (withdraws(sample.cycle - offset, sample.capture)) held = 1'b1;
-      end
+      held = slot_held_log[sample.cycle];
       if (pins.out_admitted[0] != !(withdrawn || held)) begin
         error(cycle, $sformatf(
               "out_admitted %0b, sample of cycle %0d withdrawn %0b, held %0b (G %0d, H %0d)",
@@ -709,6 +764,7 @@ package tb_opah_baseline_pkg;
           admit(sample.data);
         end
       end
+      if (has_recovery) note_recovery(cycle, sample.guard, pins);
       if (has_reference) begin
         if (reference_used >= references.size()) begin
           error(cycle, "an output sample beyond the reference file's lines");
@@ -724,6 +780,27 @@ package tb_opah_baseline_pkg;
           reference_used++;
         end
       end
+    endfunction
+
+    // One output sample against the recovery rule, its input's pins cycle counted back from the
+    // output by G + 3.
+    local function automatic void note_recovery(int unsigned cycle, int unsigned guard,
+                                                pin_vector_t pins);
+      int     pins_cycle;
+      longint magnitude;
+      bit     good;
+      pins_cycle = int'(cycle) - int'(guard) - LATENCY_EXTRA;
+      magnitude = abs_long(to_signed(pins.out_data, params.data_w));
+      good = pins.restored_ok[0] && magnitude <= recover_band;
+      if (!good) recovery_settled = -1;
+      else if (recovery_settled < 0) recovery_settled = pins_cycle;
+      if (pins_cycle < int'(recover_from)) return;
+      if (recovery_count == 0 || magnitude > recovery_largest) recovery_largest = magnitude;
+      recovery_count++;
+      if (pins.restored_ok[0]) recovery_restored++;
+      if (magnitude <= recover_band) recovery_within++;
+      if (pins.out_admitted[0]) recovery_admitted++;
+      if (!good && recovery_first_miss < 0) recovery_first_miss = pins_cycle;
     endfunction
 
     // A reset pulse inside the coming cycle, which the pins sampled at its end do not show.
@@ -773,6 +850,12 @@ package tb_opah_baseline_pkg;
         window_samples.delete();
         window_sum = 0;
         window_admitted = 0;
+      end else if (cycle >= 3 && slot_restart_log[cycle-3]) begin
+        // The shut limit restarts the window at the edge ending the s1 clock of its slot, as a
+        // capture does, in the capture in force.
+        window_samples.delete();
+        window_sum = 0;
+        window_admitted = 0;
       end
 
       // Outputs: every one 0 in reset (flop outputs reset at once).
@@ -805,6 +888,7 @@ package tb_opah_baseline_pkg;
       end
 
       log_gate_window(cycle, reset_now);
+      gate_slot(cycle, reset_now);
 
       // The sticky flags: set by the event landing at this cycle's edge, cleared by the
       // status_clear registered two cycles before, the set winning.
@@ -880,10 +964,13 @@ package tb_opah_baseline_pkg;
     endfunction
 
     // The window in this cycle's clock as the gate sees it: the admissions up to this cycle's
-    // edge, empty from the edge a capture restarts it (two after its pins) and in reset.
+    // edge, empty from the edge a capture or the shut limit restarts it (two after the pins of
+    // its slot) and in reset.
     local function automatic void log_gate_window(int unsigned cycle, bit in_reset);
       int unsigned n;
-      if (in_reset || window_capture < 0 || (cycle >= 2 && capture_at.exists(cycle - 2))) begin
+      bit          restarted;
+      restarted = cycle >= 2 && (capture_at.exists(cycle - 2) || slot_restart_log[cycle-2]);
+      if (in_reset || window_capture < 0 || restarted) begin
         gate_full_log.push_back(1'b0);
         gate_baseline_log.push_back(0);
       end else begin
@@ -891,6 +978,58 @@ package tb_opah_baseline_pkg;
         gate_full_log.push_back(window_admitted >= (1 << n));
         gate_baseline_log.push_back(window_sum <<< (params.avg_log2_max - int'(n)));
       end
+    endfunction
+
+    // The gate in the s1 clock of the slot of the pins of the cycle before (this cycle's clock),
+    // from the counters at the start of the clock: the slot is held while the hold counter is
+    // nonzero, in a trigger's hold while the trigger-hold counter is; the shut counter counts the
+    // valid samples refused in a row outside a trigger's hold, and the SHUT_LIMIT-th restarts the
+    // window and clears the hold. A reset, a flush slot and a slot not registered clear all three.
+    local function automatic void gate_slot(int unsigned cycle, bit in_reset);
+      int unsigned pins_cycle;
+      int          capture_index;
+      int unsigned hold;
+      bit          trig;
+      bit          valid;
+      bit          withdraw;
+      bit          held;
+      bit          in_trig_hold;
+      bit          restart;
+      if (cycle == 0) return;
+      pins_cycle = cycle - 1;
+      capture_index = slot_capture_log[pins_cycle];
+      held = 1'b0;
+      restart = 1'b0;
+      if (in_reset || capture_index < 0) begin
+        gate_hold = 0;
+        gate_trig_hold = 0;
+        gate_shut = 0;
+      end else begin
+        hold = capture_list[capture_index].hold;
+        trig = slot_trig_log[pins_cycle];
+        valid = slot_valid_log[pins_cycle];
+        withdraw = withdraws(pins_cycle, capture_index);
+        held = gate_hold != 0;
+        in_trig_hold = gate_trig_hold != 0;
+        if (trig || (valid && !withdraw && !held)) begin
+          gate_shut = 0;
+        end else if (valid && !in_trig_hold) begin
+          if (gate_shut == params.shut_limit - 1) begin
+            gate_shut = 0;
+            restart   = 1'b1;
+            restarts++;
+          end else begin
+            gate_shut++;
+          end
+        end
+        if (restart) gate_hold = 0;
+        else if (withdraw) gate_hold = hold;
+        else if (gate_hold != 0) gate_hold--;
+        if (trig) gate_trig_hold = hold;
+        else if (gate_trig_hold != 0) gate_trig_hold--;
+      end
+      slot_held_log.push_back(held);
+      slot_restart_log.push_back(restart);
     endfunction
 
     // After the last cycle: the samples still in flight are cut by the end of the case.
