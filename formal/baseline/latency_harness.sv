@@ -8,6 +8,7 @@ module latency_harness #(
     parameter  int AVG_LOG2_MAX  = 3,
     parameter  int PRE_GUARD_MAX = 3,
     parameter  int HOLD_MAX      = 15,
+    parameter  int SHUT_LIMIT    = 32,
     localparam int S_W           = opah_baseline_pkg::s_w(DATA_W, AVG_LOG2_MAX),
     localparam int AVG_PIN_W     = opah_baseline_pkg::pin_w(AVG_LOG2_MAX),
     localparam int GUARD_PIN_W   = opah_baseline_pkg::pin_w(PRE_GUARD_MAX),
@@ -47,7 +48,8 @@ module latency_harness #(
       .DATA_W       (DATA_W),
       .AVG_LOG2_MAX (AVG_LOG2_MAX),
       .PRE_GUARD_MAX(PRE_GUARD_MAX),
-      .HOLD_MAX     (HOLD_MAX)
+      .HOLD_MAX     (HOLD_MAX),
+      .SHUT_LIMIT   (SHUT_LIMIT)
   ) u_dut (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -183,13 +185,16 @@ module latency_harness #(
 
   // Cover points (cover task): the cases the proof speaks of occur. A sample of G = PRE_GUARD_MAX
   // leaves; a taken sample is dropped by a flush; another by a reset; out_trig; both sticky flags
-  // set; a sample leaves after a capture changed G.
+  // set; a sample leaves after a capture changed G; samples leave after a shut-limit restart (the
+  // gate's output read by name, for this cover only: the restart drops nothing).
   logic           dropped_flush_q = 1'b0;
+  logic           shut_restarted_q = 1'b0;
   logic           guard_changed_q = 1'b0;
   logic [G_W-1:0] guard_first_q = '0;
   logic           guard_known_q = 1'b0;
   always_ff @(posedge clk) begin
     if (flush_d1_q && rst_n && |pend_valid_q[PENDING-1:1]) dropped_flush_q <= 1'b1;
+    if (rst_n && u_dut.u_gate.gate_window_restart_s1 && |pend_valid_q) shut_restarted_q <= 1'b1;
     if (capture_now && !guard_known_q) begin
       guard_first_q <= guard_pins;
       guard_known_q <= 1'b1;
@@ -208,6 +213,7 @@ module latency_harness #(
       c_sat_sticky : cover (sat_sticky);
       c_config_error : cover (config_error);
       c_out_after_guard_change : cover (guard_changed_q && out_valid);
+      c_out_after_shut_restart : cover (shut_restarted_q && out_valid);
     end
   end
 

@@ -1,8 +1,8 @@
 // running_sum_harness: formal harness on opah_baseline_window. With its own copy of the last 2^A
-// samples admitted since the restart and their count K: in every clock S is the plain sum of the
-// last min(K, 2^N), b = S 2^(A-N), full = K >= 2^N; the RAM never reads the address it writes.
-// Inputs free but for the block's rule: N in 0 .. A, changed only in the clock after a restart or
-// while nothing has been admitted since the reset or restart.
+// samples admitted since the restart (a flush or the gate's shut limit) and their count K: in every
+// clock S is the plain sum of the last min(K, 2^N), b = S 2^(A-N), full = K >= 2^N; the RAM never
+// reads the address it writes. Inputs free but for the block's rule: N in 0 .. A, changed only in
+// the clock after a restart or while nothing has been admitted since the reset or restart.
 module running_sum_harness #(
     parameter  int DATA_W       = 8,
     parameter  int AVG_LOG2_MAX = 3,
@@ -15,6 +15,7 @@ module running_sum_harness #(
     input logic                     clk,
     input logic                     rst_n,
     input logic                     input_all_flush_s1,
+    input logic                     gate_window_restart_s1,
     input logic        [   N_W-1:0] settings_window_avg_log2,
     input logic                     guard_window_admit_s2,
     input logic signed [DATA_W-1:0] guard_window_data_s2
@@ -37,6 +38,7 @@ module running_sum_harness #(
       .clk                     (clk),
       .rst_n                   (rst_n),
       .input_all_flush_s1      (input_all_flush_s1),
+      .gate_window_restart_s1  (gate_window_restart_s1),
       .settings_window_avg_log2(settings_window_avg_log2),
       .guard_window_admit_s2   (guard_window_admit_s2),
       .guard_window_data_s2    (guard_window_data_s2),
@@ -61,10 +63,13 @@ module running_sum_harness #(
   logic [    N_W-1:0]             avg_d1_q = '0;
   logic                           restart_d1_q = 1'b0;
   logic [   RING-1:0][DATA_W-1:0] history_q = '0;
+  logic                           restart_now;
   logic                           admit_now;
 
-  // An admission: a valid admitted decision slot with no restart acting.
-  assign admit_now = guard_window_admit_s2 && !input_all_flush_s1;
+  // Either input restarts the window; an admission: a valid admitted decision slot with no
+  // restart acting.
+  assign restart_now = input_all_flush_s1 || gate_window_restart_s1;
+  assign admit_now   = guard_window_admit_s2 && !restart_now;
 
   always_comb begin
     if (!started_q) begin
@@ -79,8 +84,8 @@ module running_sum_harness #(
   always_ff @(posedge clk) begin
     started_q    <= 1'b1;
     avg_d1_q     <= settings_window_avg_log2;
-    restart_d1_q <= input_all_flush_s1;
-    if (!rst_n || input_all_flush_s1) begin
+    restart_d1_q <= restart_now;
+    if (!rst_n || restart_now) begin
       count_q   <= '0;
       pointer_q <= '0;
     end else if (admit_now) begin
