@@ -49,14 +49,14 @@ Synthesis names the sum and baseline registers after the window's output ports
 
 ## Figures
 
-After synthesis (`make synth-baseline`, 2026-12-19, with the `-max` and `-min` port delays above on
+After synthesis (`make synth-baseline`, 2026-12-20, with the `-max` and `-min` port delays above on
 `clk_neighbour`, 0.8 ns ideal latency on `clk`; ideal clock, no wire parasitics, flop D and enable
 pins and the outputs only, as for the other blocks; verdict: pass):
 
 | figure | value |
 |---|---|
-| cells | 4,242 standard cells (927 flops, 608 of them the admission line and its decision slot) and 2 macros; the report counts 4,244 instances |
-| design area | 382,673 um^2 (the two macros, 335,392 um^2, included) |
+| cells | 4,277 standard cells (949 flops, 608 of them the admission line and its decision slot, 22 the gate's trigger-hold and shut counters) and 2 macros; the report counts 4,279 instances |
+| design area | 383,444 um^2 (the two macros, 335,392 um^2, included) |
 | worst setup, slow corner | +18.36 ns, arrival 21.72 ns, 2 cell levels: the macro's read data (launched at the falling edge, 20 ns, plus 0.8 ns) through the tile's read-data select into `u_window.window_rd_word_q` |
 | worst setup, fast corner | +18.99 ns, arrival 21.33 ns, the same path |
 | worst hold, slow corner | +0.158 ns, arrival 0.876 ns, 0 cell levels: the `status_clear` pin (0.066 ns earliest arrival) straight into `u_input_stage.input_status_clear_s1` |
@@ -67,14 +67,14 @@ The worst path into each group at the slow corner (`report_paths.tcl`):
 | registers | slack | arrival | cell levels |
 |---|---|---|---|
 | window read register, `window_rd_word_q` | +18.36 ns | 21.72 ns (launched at the falling edge, 20 ns, plus 0.8 ns) | 2 |
-| running sum, `window_all_sum` | +29.08 ns | 11.00 ns | 22 |
-| baseline, `window_all_baseline` | +28.22 ns | 11.85 ns | 23 |
-| gate hold counter, `gate_hold_q` | +30.04 ns | 10.06 ns | 23 |
-| decision slot, `guard_s2_*` | +30.35 ns | 9.74 ns | 22 |
-| restore output registers, `out_*` | +33.23 ns | 6.83 ns | 11 |
+| running sum, `window_all_sum` | +28.28 ns | 11.94 ns | 23 |
+| baseline, `window_all_baseline` | +27.71 ns | 12.40 ns | 22 |
+| gate hold counter, `gate_hold_q` | +29.66 ns | 10.43 ns | 21 |
+| decision slot, `guard_s2_*` | +29.60 ns | 10.64 ns | 22 |
+| restore output registers, `out_*` | +33.25 ns | 6.94 ns | 12 |
 
 The macro's read data is registered before any arithmetic, so the half period after the falling
-edge carries only the tile's read select; every other path keeps more than 28 ns of the 40 ns
+edge carries only the tile's read select; every other path keeps more than 27 ns of the 40 ns
 period.
 
 Arrival times count from the clock's source edge and include the 0.8 ns latency (`clk`'s ideal
