@@ -26,10 +26,11 @@ pulse is near it:
   entered before it. So the leading edge of a pulse, which comes before its trigger, never
   enters the estimate.
 
-The gate cannot shut the window for good: outside a trigger's hold it refuses at most
-``SHUT_LIMIT`` valid samples in a row, and the last of them restarts the window, which then fills
-again from the samples that follow (Shut limit). So a baseline that moves by more than
-``gate_threshold`` while the estimate is held is followed again within a stated time.
+The gate cannot shut the window for good: between two admissions it lets at most ``SHUT_LIMIT``
+samples self-gate outside a trigger's hold, and the last of them restarts the window, which then
+fills again from the samples that follow (Shut limit). So a baseline that moves by more than
+``gate_threshold`` while the estimate is held is followed again within a stated time, with or
+without triggers in the meantime.
 
 The estimate is a running sum over a window in ``opah_ram_1r1w`` (add the admitted sample,
 subtract the one that leaves), exact for any input: it never wraps and never drifts. There is no
@@ -51,8 +52,9 @@ input and ``restored_ok`` is low.
                | gate:        |---+              | S += x - x'    |------>|              |
                | trigger,     |                  | ring of 2^A in |       +--------------+
                | hold counter,|<-----------------| opah_ram_1r1w, |        out_data, out_valid,
-               | |x - b| > T  |     b, full      | two a word     |        out_sat, out_trig,
-               +--------------+                  +----------------+        out_admitted,
+               | |x - b| > T, |     b, full      | two a word     |        out_sat, out_trig,
+               | shut counter |----------------->|                |        out_admitted,
+               +--------------+     restart      +----------------+
                                                                            restored_ok,
   avg_log2, gate_threshold,  +----------+                                  baseline_valid,
   gate_hold, pre_guard ----->| settings |--> N, T, H, G; config_error      baseline_value
@@ -76,7 +78,8 @@ input stage            ``opah_baseline_input_stage`` registers in_data, in_valid
 settings               ``opah_baseline_settings``    registers the setting pins into s1, captures
                                                      and clamps them, config_error
 gate                   ``opah_baseline_gate``        trigger and self-gating test of the s1 slot,
-                                                     the hold counter: withdraw and admit
+                                                     the hold counters: withdraw and admit; the
+                                                     shut counter: the window's restart
 admission line         ``opah_baseline_guard``       PRE_GUARD_MAX entries of flops, the tap at G,
                                                      the decision slot s2
 window                 ``opah_baseline_window``      ring of 2^A samples in ``opah_ram_1r1w``,
@@ -103,9 +106,8 @@ DATA_W         16      8       sample width, 4 .. 16 (two samples fill at most o
 AVG_LOG2_MAX   10      3       largest N, 1 .. 12: the window is 2^N admitted samples, N from 0
 PRE_GUARD_MAX  31      3       largest pre-trigger guard G in clocks, 1 .. 63 (G from 0)
 HOLD_MAX       1023    15      largest hold-off H in clocks, 1 .. 65535 (H from 0)
-SHUT_LIMIT     4096    32      most valid samples in a row the gate may refuse outside a
-                               trigger's hold; at least HOLD_MAX + 2 and PRE_GUARD_MAX + 1, at
-                               most 2^20 (Shut limit)
+SHUT_LIMIT     4096    32      most self-gating samples outside a trigger's hold between two
+                               admissions; PRE_GUARD_MAX + 1 .. 2^20 (Shut limit)
 ============== ======= ======= ================================================================
 
 The reduced set is the one lint, elab, the reduced benches and (where they state so) the proofs
@@ -276,9 +278,10 @@ t - G .. t for a withdraw in the s1 clock of cycle t's slot. The sample of cycle
 the decision slot in that clock and is already decided.
 
 **Hold.** A withdraw loads the hold counter with H (unless its slot restarts the window: Shut
-limit); otherwise a nonzero counter counts down by one every clock (gaps included). The slot in s1 is held while the counter is nonzero at the start of
-its clock. So samples on the pins in cycles t+1 .. t+H are held; every withdraw restarts the full
-hold (retriggerable), including a self-gating sample inside a hold.
+limit); otherwise a nonzero counter counts down by one every clock (gaps included). The slot in s1
+is held while the counter is nonzero at the start of its clock. So samples on the pins in cycles t+1
+.. t+H are held; every withdraw restarts the full hold (retriggerable), including a self-gating
+sample inside a hold.
 
 **Admit.** The s1 slot enters the line with admit = valid and not withdraw and not held. Entries
 shift one place every clock; the only change on the way is a withdraw clearing admit. The slot
@@ -359,63 +362,71 @@ Shut limit
 Self-gating compares with b, and b moves only at an admission. If the baseline moves by more than
 T while the estimate is held (a DC step, or a drift through a long hold), every later sample would
 self-gate against the old b, withdraw itself and restart the hold, and the window would stay shut
-for good. The gate therefore counts the samples it **refuses** outside a trigger's hold, in a shut
-counter (SHUT_W bits, 0 .. SHUT_LIMIT - 1), in the s1 clock of each slot:
+for good, with triggers or without. The gate therefore counts, in a shut counter (SHUT_W bits,
+0 .. SHUT_LIMIT - 1), the **self-gating samples outside a trigger's hold** since the last
+admission, in the s1 clock of each slot:
 
 ======================================================= ===========================================
 s1 slot                                                 shut counter at the edge ending the clock
 ======================================================= ===========================================
 flush acting (and at reset)                             0
-trigger (with or without a sample)                      0
 valid and admitted (admit mark set entering the line)   0
-valid, refused, no trigger, not in a trigger's hold,    counter + 1
+self-gating, no trigger, not in a trigger's hold,       counter + 1
 counter below SHUT_LIMIT - 1
 the same, counter at SHUT_LIMIT - 1                     0, and **restart**
-empty, or valid and in a trigger's hold                 holds
+any other (empty; a trigger's; in a trigger's hold;     holds
+held but within T of b)
 ======================================================= ===========================================
 
-A refused slot is a valid one that is not admitted: it self-gates or is held. An empty slot holds
-the counter, so a long ``in_valid`` gap never restarts the window; a slot in a trigger's hold holds
-it too, so a train of triggered pulses never does (the counter is 0 after each trigger).
+Only an admission clears the count. A trigger pauses it for its hold and does not clear it, so a
+train of triggers cannot keep a moved baseline from being followed: the self-gating samples
+between the trigger holds add up until the limit. Samples inside a trigger's hold do not count,
+so a triggered pulse that falls within T of b before its hold ends adds nothing; a pulse without a
+trigger adds its samples beyond T (not the held ones after them). An empty slot holds the count,
+so a long ``in_valid`` gap changes nothing. Noise on a steady baseline adds its rare samples beyond
+T, and the next admission clears them.
 
-**Restart.** The SHUT_LIMIT-th refused sample in a row restarts the window at the edge that ends
-its s1 clock, as a capture does (Window: K = 0, S = b = 0, not full), and clears the hold counter
-(the trigger-hold counter is 0 already). The working settings, the line and the samples in flight
+**Restart.** The SHUT_LIMIT-th counted sample restarts the window at the edge that ends its s1
+clock, as a capture does (Window: K = 0, S = b = 0, not full), and clears the hold counter (the
+trigger-hold counter is 0 already). The working settings, the line and the samples in flight
 stay: nothing is dropped, the stream goes on without a gap, and the slots in the admission line
 keep their admit marks. The slot in s2 in the restart clock is never an admitted one. It was in
-s1 G + 1 clocks before the restart, and the run of SHUT_LIMIT >= PRE_GUARD_MAX + 1 refusals spans at
-least G + 1 clocks, so the slot is inside the run (a gap or a refused sample) or, when the run
-spans exactly G + 1 clocks, the slot just before it. That slot is empty, a trigger's (withdrawn),
-held in a trigger's hold, or admitted into the line; in the last case the run's first sample,
-refused with the hold at 0 and no trigger, self-gated and withdrew it from the line. The sample of the
-restart clock itself keeps its verdict (a self-gating one still withdraws the line).
-From the next clock the window is empty: no self-gating, and samples are admitted unless a
-trigger withdraws or holds them; the outputs are unrestored with ``restored_ok`` and
-``baseline_valid`` low until 2^N samples are admitted, exactly as after a capture.
+s1 G + 1 clocks before the restart. No valid slot since the last admission was admitted, and the
+SHUT_LIMIT >= PRE_GUARD_MAX + 1 counted samples lie in as many clocks, so the slot came after that
+admission, or, when the counted samples fill exactly the last G + 1 clocks, it is the admitted
+slot itself, which the first counted sample withdrew from the line (it self-gated). The sample of
+the restart clock itself keeps its verdict (it self-gated: it withdraws the line). From the next
+clock the window is empty: no self-gating, and samples are admitted unless a trigger withdraws or
+holds them; the outputs are unrestored with ``restored_ok`` and ``baseline_valid`` low until 2^N
+samples are admitted, exactly as after a capture.
 
-**Bound.** Outside a trigger's hold the gate never refuses more than SHUT_LIMIT valid samples in a
-row. On a channel that is quiet from the first refused sample on (a sample every clock, no
-trigger), with that sample on the pins in cycle p:
+**Bound.** Between two admissions at most SHUT_LIMIT samples self-gate outside a trigger's hold.
+On a channel with no trigger, a sample every clock and every sample more than T from b from
+cycle p on, p the first of them after an admission (shut counter 0):
 
 ============================================ =====================================================
 pins cycles                                  what
 ============================================ =====================================================
-p .. p + SHUT_LIMIT - 1                      refused; the last of them restarts the window
+p .. p + SHUT_LIMIT - 1                      self-gating; the last of them restarts the window
 p + SHUT_LIMIT .. p + SHUT_LIMIT + 2^N - 1   admitted: they fill the window, out unrestored
 p + SHUT_LIMIT + 2^N and later               restored (output G + 3 clocks later), against the
                                              mean of samples that came after the restart
 ============================================ =====================================================
 
-The restart comes whatever refused the samples: a baseline step, a drift through a long hold, or a
-pulse without a trigger that keeps the gate shut longer than SHUT_LIMIT samples (its samples more
-than T from b, plus H after the last of them; a triggered pulse counts only what lies beyond its
-trigger's hold). So SHUT_LIMIT should exceed that count for the channel's longest pulse; a restart
-inside a pulse fills the window with the pulse's tail, after which the quiet baseline self-gates
-against that estimate and a second restart comes at most SHUT_LIMIT samples later. The lower end
-HOLD_MAX + 2 keeps one exceeding sample and its hold (at most 1 + H refused samples) from ever
-restarting the window. SHUT_LIMIT is a parameter and not a setting pin: it is a safety net whose
-point is that the shut ends, and one value above the longest pulse serves every setting; at the
-default 4,096 samples (164 us at 25 MHz) it lies above a pulse of 3,000 samples with the largest H.
+With triggers, the counted samples are those outside the trigger holds (pins cycles t+1 .. t+H
+after a trigger on cycle t, and the trigger's own sample), and the fill takes the samples outside
+the withdrawn and held spans (t - G .. t + H); the restart comes at the SHUT_LIMIT-th counted
+sample after the last admission, sooner if the counter was not 0 at p. Until the restart the
+outputs are restored against the old b, with ``restored_ok`` high: the block cannot tell a moved
+baseline from a pulse before the count runs out.
+
+So SHUT_LIMIT should exceed the number of samples that the channel's pulses keep more than T from
+b outside their triggers' holds between two admissions (a pulse without a trigger, or a pile-up
+burst whose tails outlast the holds). A restart inside such a burst fills the window with the
+burst's samples, after which the quiet baseline self-gates against that estimate and a second
+restart comes SHUT_LIMIT counted samples later. SHUT_LIMIT is a parameter and not a setting pin:
+it is a safety net whose point is that the shut ends, and one value above the longest pulse serves
+every setting; the default 4,096 samples is 164 us at 25 MHz.
 
 Window
 ======
@@ -480,10 +491,10 @@ Ring and RAM
 ============
 
 The ring holds RING_SAMPLES = 2^A samples in RAM_DEPTH words of two: **ring index** i = k mod 2^A
-for the admission with index k (0, 1, 2, ... since the capture or restart). Word w holds ring indices 2w
-(bits D-1 .. 0) and 2w + 1 (bits 2D-1 .. D). The leaving sample of admission k is k - 2^N, ring
-index (k - 2^N) mod 2^A, written 2^N >= 1 admissions earlier and overwritten only by admission
-k - 2^N + 2^A >= k; the read-ahead below reads it before its word is overwritten.
+for the admission with index k (0, 1, 2, ... since the capture or restart). Word w holds ring
+indices 2w (bits D-1 .. 0) and 2w + 1 (bits 2D-1 .. D). The leaving sample of admission k is k -
+2^N, ring index (k - 2^N) mod 2^A, written 2^N >= 1 admissions earlier and overwritten only by
+admission k - 2^N + 2^A >= k; the read-ahead below reads it before its word is overwritten.
 
 * **Write combining.** An even k is kept in the combining register; an odd k writes its word
   {x_k, x_(k-1)} at word k >> 1. One RAM write every second admission, no write mask.
@@ -599,13 +610,13 @@ loses the same samples everywhere.
 Reset
 =====
 
-``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
-the reset synchronizer asserts its output at once and
-releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
-asynchronous reset. Asserting ``rst_n`` mid-stream clears everything at once: the line, the hold,
-trigger-hold and shut counters, the window (K, S, b, the pointers and registers), the sticky
-flags and every output pin. The RAM's contents are not reset (the flop array clears its flops, the macro does not); the read rule
-above keeps old words from reaching S.
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted; the
+reset synchronizer asserts its output at once and releases it two edges after ``rst_n`` is high;
+every flop of the block takes that output as its asynchronous reset. Asserting ``rst_n`` mid-stream
+clears everything at once: the line, the hold, trigger-hold and shut counters, the window (K, S, b,
+the pointers and registers), the sticky flags and every output pin. The RAM's contents are not reset
+(the flop array clears its flops, the macro does not); the read rule above keeps old words from
+reaching S.
 
 ====== ====================================================================================
 cycle  what (rst_n rises between edges r-1 and r and stays high)
@@ -652,8 +663,8 @@ in_trig with a sample                    withdraws the sample and the line (G cl
                                          out_trig with the sample
 in_trig without a sample                 withdraws the line, hold H; no out_trig
 abs(x - b) > T, window full              self-gating: as a trigger, without out_trig
-SHUT_LIMIT-th refused sample in a row,   window restarted (empty, not full), hold cleared; nothing
-no trigger, outside a trigger's hold     dropped; restored_ok low until 2^N admissions (Shut limit)
+SHUT_LIMIT-th self-gating sample         window restarted (empty, not full), hold cleared; nothing
+outside trigger holds since admission    dropped; restored_ok low until 2^N admissions (Shut limit)
 trigger or self-gate inside a hold       restarts the hold at H
 window not full                          out_data = x, restored_ok low, no self-gating
 x - b beyond DATA_W                      out_data clamped, out_sat, sat_sticky
@@ -688,7 +699,7 @@ default-width structs as defaults.
   in: input_gate_slot_s1, input_all_flush_s1, settings_gate_threshold, settings_gate_hold,
   window_gate_full, window_gate_baseline [S_W]. out: ``gate_guard_withdraw_s1``,
   ``gate_guard_admit_s1``, ``gate_window_restart_s1`` (the shut limit's restart, in the s1 clock
-  of the refused sample that reaches it). State: the hold counter and the trigger-hold counter
+  of the counted sample that reaches it). State: the hold counter and the trigger-hold counter
   (H_W bits each), the shut counter (SHUT_W bits), all 0 at reset and flush.
 
 ``opah_baseline_guard`` #(DATA_W, PRE_GUARD_MAX, slot1_t, slot2_t)
@@ -697,10 +708,10 @@ default-width structs as defaults.
   PRE_GUARD_MAX entries of slot2_t, emptied at reset and flush; s2 emptied the same.
 
 ``opah_baseline_window`` #(DATA_W, AVG_LOG2_MAX)
-  in: input_all_flush_s1 and gate_window_restart_s1 (either restarts), settings_window_avg_log2, guard_window_admit_s2 (s2 valid and
-  admit), guard_window_data_s2. out: ``window_all_full``, ``window_all_sum`` [S_W] (S),
-  ``window_all_baseline`` [S_W] (b). State: write pointer (A bits), fill flag, combining
-  register, two history registers, read register, odd register, S, b; one
+  in: input_all_flush_s1 and gate_window_restart_s1 (either restarts), settings_window_avg_log2,
+  guard_window_admit_s2 (s2 valid and admit), guard_window_data_s2. out: ``window_all_full``,
+  ``window_all_sum`` [S_W] (S), ``window_all_baseline`` [S_W] (b). State: write pointer (A bits),
+  fill flag, combining register, two history registers, read register, odd register, S, b; one
   ``opah_ram_1r1w`` of RAM_DEPTH x RAM_WIDTH.
 
 ``opah_baseline_restore`` #(DATA_W, AVG_LOG2_MAX, slot2_t)
@@ -723,9 +734,11 @@ Choices this document makes
 * The hold is retriggerable: every withdraw restarts it at H.
 * Withdrawn and held samples are still output, restored; only their admission is refused.
 * Every capture restarts the window, and a flush drops the samples in flight (Flush gives why).
-* The gate's lock is ended by restarting the window after SHUT_LIMIT refused samples in a row
-  outside a trigger's hold, not by comparing with something that follows the input: a pulse's
-  tail moves slowly too, and a comparison that followed it would let the tail into the estimate.
+* The gate's lock is ended by restarting the window after SHUT_LIMIT self-gating samples outside
+  trigger holds with no admission between, not by comparing with something that follows the
+  input: a pulse's tail moves slowly too, and a comparison that followed it would let the tail
+  into the estimate. Triggers pause the count and do not clear it, so a trigger train cannot keep
+  the lock.
   The restart drops nothing and sends the stream on unrestored, with restored_ok low, until the
   window is full again.
 * baseline_value is b = S 2^(A-N) in every clock, also while filling; baseline_valid and
@@ -759,8 +772,9 @@ baseline deviation   the largest abs(baseline_value - true      ``test-baseline-
 recovery             after a baseline step and after a drift    ``test-baseline-top``, shut_step
                      through a long hold, admissions resume     and shut_drift, from the design's
                      and every sample from the Shut limit's     outputs
-                     bound on (SHUT_LIMIT + 2^N samples after
-                     the first refused one) is restored, with
+                     bound on (its SHUT_LIMIT-th counted        shut_triggers, from the design's
+                     sample plus 2^N admissible ones) outside
+                     the trigger spans is restored, with
                      abs(out_data) <= T
 coverage             >= 90 % of the RTL's lines and branches    ``make coverage``
 control properties   complete proofs                            ``make formal``
@@ -788,10 +802,11 @@ test-baseline-gate       ``opah_baseline_gate``: withdraw by trigger with and wi
                          self-gating at abs(x 2^A - b) = T 2^A (not gated) and one LSB of b
                          beyond, both signs, T = 0 and all ones, full low; hold 0, 1, HOLD_MAX,
                          retrigger inside a hold, gaps during a hold; flush; the shut counter:
-                         refused runs of SHUT_LIMIT - 1 (no restart) and SHUT_LIMIT (restart,
-                         hold cleared), with gaps inside, cleared by an admission and by a
-                         trigger, not counted inside a trigger's hold (a hold of H at its
-                         maximum), self-gated and held refusals mixed; the trigger-hold counter
+                         SHUT_LIMIT - 1 counted samples (no restart) and SHUT_LIMIT (restart,
+                         hold cleared), with gaps, triggers and trigger holds inside (not
+                         counted, not cleared), held samples within T mixed in (not counted),
+                         cleared by an admission, a trigger hold of H at its maximum; flush and
+                         reset mid-count; the trigger-hold counter
 test-baseline-guard      ``opah_baseline_guard``: every G, withdraw of a full line, of a line
                          with gaps, in consecutive clocks; the decision slot G clocks after s1;
                          flush; reset
@@ -831,15 +846,20 @@ Top-level cases (``tests/baseline/cases``, fixed seeds; BASELINE_VECTOR_CASES):
 * shut_drift: N = 4, T = 30, H = HOLD_MAX, G = 4; the baseline rises by 0.05 LSB a clock from
   sample 400, a pulse of 10,000 LSB (decay 20 clocks) starts at sample 450 with in_trig on sample
   453, and during the hold the baseline moves by more than T; the same pass rule, the bound counted
-  from the first sample after the trigger's hold.
+  by the Shut limit's rules (the pulse's leading edge before its trigger counts);
+* shut_triggers: shut_step's settings with H = 100, the same step, and after it a pulse of 3,000
+  LSB (decay 10 clocks) with in_trig every 1,000 samples, so that no trigger hold reaches the next
+  trigger and the self-gating samples between the holds must add up to the limit; the same pass
+  rule, outside the trigger spans.
 
 Checkers (``tests/baseline/checkers``, bound by ``bind``): the RAM wrapper's (never read the
 address written in the same clock); the window's (S equals the sum of its reference window at the
 reduced set, reads only at even and writes only at odd admissions); the gate's (the hold counter
 never above H, a withdraw loads H unless it restarts the window, the hold counter never below the
 trigger-hold counter, the shut counter never above SHUT_LIMIT - 1, a restart only at the
-SHUT_LIMIT-th refused sample in a row outside a trigger's hold, counted by the checker); the guard's (s2 is the s1 slot of G clocks earlier with its
-admit mark cleared by any withdraw in between); the top's (out_valid is in_valid G + 3 clocks
+SHUT_LIMIT-th self-gating sample outside a trigger's hold since the last admission, counted by
+the checker); the guard's (s2 is the s1 slot of G clocks earlier with its admit mark cleared by
+any withdraw in between); the top's (out_valid is in_valid G + 3 clocks
 earlier unless a flush or reset dropped it; restored_ok only with out_valid and baseline_valid;
 out_trig and out_admitted only with out_valid; outputs quiet in reset).
 
@@ -869,9 +889,10 @@ cp_retrigger           a withdraw while the hold counter is nonzero
 cp_hold_max            a hold of HOLD_MAX that runs out
 cp_shut_restart        the shut limit restarts a full window
 cp_shut_clear_admit    an admission clears a nonzero shut counter
-cp_shut_clear_trigger  a trigger clears a nonzero shut counter
+cp_shut_trigger_holds  a trigger while the shut counter is nonzero (it holds)
 cp_shut_gap            an empty slot while the shut counter is nonzero (it holds)
-cp_shut_in_trig_hold   a refused valid sample inside a trigger's hold (not counted)
+cp_shut_in_trig_hold   a self-gating sample inside a trigger's hold (not counted)
+cp_shut_held_in_t      a held sample within T of b while the shut counter is nonzero (holds)
 cp_sat_high            out_sat at the top end
 cp_sat_low             out_sat at the bottom end
 cp_round_half_pos      q rounds an exact half, x - b > 0
@@ -888,8 +909,8 @@ Proofs (``formal/baseline``, SymbiYosys, complete, each stating its parameters, 
 each property also concurrent SVA in the top checker):
 
 * **restored_ok**: restored_ok is never high unless at least 2^N samples were admitted (s2 slots
-  with admit, out_admitted counted by the harness) since the last reset, flush or capture, N the
-  captured value (``opah_baseline``, reduced set).
+  with admit, out_admitted counted by the harness) since the last reset, flush, capture or
+  shut-limit restart, N the captured value (``opah_baseline``, reduced set).
 * **running sum**: S equals the sum of the last min(K, 2^N) admitted samples kept by the harness,
   b = S 2^(A-N), and full = (K >= 2^N), in every clock (``opah_baseline_window``, reduced set:
   DATA_W 8, AVG_LOG2_MAX 3; DATA_W may be reduced further, stated).
@@ -899,11 +920,12 @@ each property also concurrent SVA in the top checker):
   rst_n is high in cycles t - 2 through t + G + 3 and flush is low in cycles t through t + G + 1
   (G the pre_guard in force at the sample's s1 clock); out_valid is low in every other cycle
   (``opah_baseline``, reduced set).
-* **shut bound**: the harness counts, from the gate's inputs and outputs alone, the valid s1 slots
-  refused in a row outside a trigger's hold (its own trigger-hold count from the slots' triggers
-  and H); the count never exceeds SHUT_LIMIT, ``gate_window_restart_s1`` is high exactly at the
-  SHUT_LIMIT-th, and the slot after a restart is admitted unless it has a trigger or a flush acts
-  (``opah_baseline_gate``, reduced set and smaller limits, stated).
+* **shut bound**: the harness counts, from the gate's inputs and outputs alone, the self-gating s1
+  slots (its own exact comparison) outside a trigger's hold (its own trigger-hold count from the
+  slots' triggers and H) since the last admission; the count never exceeds SHUT_LIMIT,
+  ``gate_window_restart_s1`` is high exactly at the SHUT_LIMIT-th, and the slot after a restart
+  is admitted unless it has a trigger or a flush acts (``opah_baseline_gate``, reduced set and
+  smaller limits, stated).
 
 Vector files
 ------------
@@ -930,10 +952,12 @@ model and writes ``$(BUILD)/baseline/vectors/`` (defaults) and
   decimals) in the drift cases and ``max_baseline_dev=none`` in the others, and
   ``recover_from=<cycle> recover_band=<LSB>`` in the shut cases (``none`` in the others): the pins
   cycle from which, by the Shut limit's bound, every sample must be restored, counted from the
-  case's own inputs (the first refused sample plus SHUT_LIMIT + 2^N), and T. The bench requires,
-  from the design's outputs, that every output sample whose input was on the pins in that cycle
-  or later has restored_ok high and abs(out_data) <= recover_band, that there is at least one,
-  and that out_admitted is high for at least one of them.
+  case's own inputs by the Shut limit's rules (the SHUT_LIMIT-th counted sample, then the 2^N
+  admissible ones that fill the window), and T. The bench requires, from the design's outputs,
+  that every output sample whose input was on the pins in that cycle or later, outside the
+  withdrawn and held span t - G .. t + H of every trigger t (from the pins and the captured G and
+  H), has restored_ok high and abs(out_data) <= recover_band, that there is at least one, and
+  that out_admitted is high for at least one of them.
 * ``<case>.ref`` (drift cases only; the bench requires it exactly when max_baseline_dev is not
   none): one line per output sample, in order (one per cycle with out_valid high in the .vec;
   ``#`` lines are comments): the injected true baseline at the cycle that sample was on the pins,

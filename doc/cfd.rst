@@ -302,8 +302,8 @@ values are in s1: for pins of cycle t, ``config_error`` is high from cycle t+2.
 f = 0 is legal: c(n) = -2^FRACTION_W x'(n-D) is then positive only while the delayed signal is
 negative, so a unipolar pulse never crosses and shows as missed; a bipolar one is timed where its
 delayed signal x'(n-D) rises through zero: for a pulse whose positive lobe comes first, the end of
-its undershoot, not the crossing between its lobes. thr = -2^(DATA_W-1) makes L <= -2^(DATA_W-1), which no x' is
-below: the block never becomes re-armable and never arms.
+its undershoot, not the crossing between its lobes. thr = -2^(DATA_W-1) makes L <= -2^(DATA_W-1),
+which no x' is below: the block never becomes re-armable and never arms.
 
 Delay register and signal
 =========================
@@ -592,12 +592,11 @@ time base are kept. A flush held high flushes and captures every clock.
 Reset
 =====
 
-``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
-the reset synchronizer asserts its output at once and
-releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
-asynchronous reset. Asserting ``rst_n`` mid-stream clears everything at once: the divisions in
-flight and their time events are lost (the only way a ``cfd_trig`` can lack its time event), and
-every output is 0 within the clock.
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted; the
+reset synchronizer asserts its output at once and releases it two edges after ``rst_n`` is high;
+every flop of the block takes that output as its asynchronous reset. Asserting ``rst_n`` mid-stream
+clears everything at once: the divisions in flight and their time events are lost (the only way a
+``cfd_trig`` can lack its time event), and every output is 0 within the clock.
 
 ====== ====================================================================================
 cycle  what (rst_n rises between edges r-1 and r and stays high)

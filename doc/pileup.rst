@@ -463,12 +463,11 @@ Trigger 17 is accepted although the dropped 16 lay one clock before it.
 Reset
 =====
 
-``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
-the reset synchronizer asserts its output at once and
-releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
-asynchronous reset. Asserting ``rst_n`` mid-stream clears everything at once: the history, the
-line's read side, the hold-off, the pending decisions (dropped, counted nowhere), the counters and
-config_error; every output is 0 within the clock.
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted; the
+reset synchronizer asserts its output at once and releases it two edges after ``rst_n`` is high;
+every flop of the block takes that output as its asynchronous reset. Asserting ``rst_n`` mid-stream
+clears everything at once: the history, the line's read side, the hold-off, the pending decisions
+(dropped, counted nowhere), the counters and config_error; every output is 0 within the clock.
 
 ====== ====================================================================================
 cycle  what (rst_n rises between edges r-1 and r and stays high)

@@ -503,13 +503,12 @@ Sticky flags and counters are kept. A flush held high flushes every clock.
 Reset
 =====
 
-``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
-the reset synchronizer asserts its output at once and
-releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
-asynchronous reset. Asserting ``rst_n`` mid-stream clears everything at once, ``out_valid``
-included: the only way an event can end part-read. The RAM contents are not reset (the flop
-implementation clears its flops, the macro does not); nothing reads a word before it has been
-written since reset.
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted; the
+reset synchronizer asserts its output at once and releases it two edges after ``rst_n`` is high;
+every flop of the block takes that output as its asynchronous reset. Asserting ``rst_n`` mid-stream
+clears everything at once, ``out_valid`` included: the only way an event can end part-read. The RAM
+contents are not reset (the flop implementation clears its flops, the macro does not); nothing reads
+a word before it has been written since reset.
 
 ====== ====================================================================================
 cycle  what (rst_n rises between edges r-1 and r and stays high)

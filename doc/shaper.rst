@@ -534,11 +534,11 @@ high two clocks running.
 Reset, flush, status
 ====================
 
-``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
-the reset synchronizer asserts its output at once and
-releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
-asynchronous reset. Asserting ``rst_n`` mid-stream clears all state, flags and output pins at
-once, within the clock. No flop relies on an initial value.
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted; the
+reset synchronizer asserts its output at once and releases it two edges after ``rst_n`` is high;
+every flop of the block takes that output as its asynchronous reset. Asserting ``rst_n`` mid-stream
+clears all state, flags and output pins at once, within the clock. No flop relies on an initial
+value.
 
 Release timing: if ``rst_n`` rises between edges r-1 and r and stays high (a pulse of at least
 5 ns that lies between those two edges included), the block's flops leave reset after edge r+1;

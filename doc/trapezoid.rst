@@ -588,13 +588,12 @@ sample enters until the cycle after it falls. An orphan trigger in a flush cycle
 Reset
 =====
 
-``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted;
-the reset synchronizer asserts its output at once and
-releases it two edges after ``rst_n`` is high; every flop of the block takes that output as its
-asynchronous reset. Asserting ``rst_n`` mid-stream clears everything at once: the filter state,
-the pipeline, the capture, the sticky flags and every output pin. The RAM contents are not reset
-(the flop implementation clears its flops, the macro does not); the fill counters keep any word
-written before from reaching the filter.
+``rst_n`` is asynchronous, active low, and stays low for at least 5 ns each time it is asserted; the
+reset synchronizer asserts its output at once and releases it two edges after ``rst_n`` is high;
+every flop of the block takes that output as its asynchronous reset. Asserting ``rst_n`` mid-stream
+clears everything at once: the filter state, the pipeline, the capture, the sticky flags and every
+output pin. The RAM contents are not reset (the flop implementation clears its flops, the macro does
+not); the fill counters keep any word written before from reaching the filter.
 
 ====== ====================================================================================
 cycle  what (rst_n rises between edges r-1 and r and stays high)
