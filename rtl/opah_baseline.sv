@@ -60,11 +60,11 @@ module opah_baseline #(
   if ((HOLD_MAX < 1) || (HOLD_MAX > 65535)) begin : g_hold_check
     $error("opah_baseline: HOLD_MAX must be 1 to 65535");
   end
-  // Above one exceeding sample and its hold, and above the admission line, so that the decision
-  // slot of a restart clock is never an admitted one.
-  if ((SHUT_LIMIT < HOLD_MAX + 2) || (SHUT_LIMIT < PRE_GUARD_MAX + 1) ||
-      (SHUT_LIMIT > 1048576)) begin : g_shut_check
-    $error("opah_baseline: SHUT_LIMIT must be HOLD_MAX + 2 and PRE_GUARD_MAX + 1 to 1048576");
+  // Above the admission line, so that the decision slot of a restart clock is never an admitted
+  // one.
+  if ((SHUT_LIMIT < PRE_GUARD_MAX + 1) ||
+      (SHUT_LIMIT > opah_baseline_pkg::SHUT_LIMIT_MAX)) begin : g_shut_check
+    $error("opah_baseline: SHUT_LIMIT must be PRE_GUARD_MAX + 1 to 2^20");
   end
 
   typedef struct packed {

@@ -1,8 +1,8 @@
 // opah_baseline_gate: the admission gate of the s1 slot. A trigger, or a valid sample that differs
 // from the baseline by more than T while the window is full, withdraws the slot and the line and
 // loads the hold counter with H; a slot is admitted unless withdrawn or held. The SHUT_LIMIT-th
-// valid sample in a row refused outside a trigger's hold restarts the window and clears the hold,
-// so the gate cannot keep the window shut for good.
+// self-gating sample outside a trigger's hold since the last admission restarts the window and
+// clears the hold, so the gate cannot keep the window shut for good.
 module opah_baseline_gate #(
     parameter  int  DATA_W       = opah_baseline_pkg::DATA_W_DEFAULT,
     parameter  int  AVG_LOG2_MAX = opah_baseline_pkg::AVG_LOG2_MAX_DEFAULT,
@@ -29,13 +29,12 @@ module opah_baseline_gate #(
   // are one bit wider again, so neither wraps.
   localparam int DIFF_W = S_W + 1;
   localparam int CMP_W = S_W + 2;
-  // The shut counter holds 0 .. SHUT_LIMIT - 1 refused samples.
   localparam int SHUT_W = opah_baseline_pkg::value_w(SHUT_LIMIT - 1);
 
-  // One exceeding sample and its hold (at most HOLD_MAX + 1 refusals) never restart the window;
-  // the shut counter stays within 20 bits.
-  if ((SHUT_LIMIT < HOLD_MAX + 2) || (SHUT_LIMIT > 1048576)) begin : g_shut_check
-    $error("opah_baseline_gate: SHUT_LIMIT must be HOLD_MAX + 2 to 1048576");
+  // The top also keeps SHUT_LIMIT above the admission line, so that the decision slot of a restart
+  // clock is never an admitted one; the gate alone needs a limit of two at least.
+  if ((SHUT_LIMIT < 2) || (SHUT_LIMIT > opah_baseline_pkg::SHUT_LIMIT_MAX)) begin : g_shut_check
+    $error("opah_baseline_gate: SHUT_LIMIT must be 2 to 2^20");
   end
 
   logic signed [   S_W-1:0] gate_sample_scaled_s1;
@@ -50,7 +49,7 @@ module opah_baseline_gate #(
   logic                     gate_trig_hold_active;
   logic        [SHUT_W-1:0] gate_shut_count_q;
   logic                     gate_shut_last;
-  logic                     gate_shut_refused_s1;
+  logic                     gate_shut_counted_s1;
   logic                     gate_shut_clear_s1;
 
   // abs(x - S / 2^N) > T exactly, written as abs(x 2^A - b) > T 2^A with b = S 2^(A-N).
@@ -85,8 +84,8 @@ module opah_baseline_gate #(
     end
   end
 
-  // The hold a trigger started: a triggered pulse's refusals end with its hold of at most H
-  // clocks, so they never count towards the shut limit.
+  // The hold a trigger started: a triggered pulse that falls within T before it ends adds nothing
+  // to the shut count, however often pulses come.
   assign gate_trig_hold_active = (gate_trig_hold_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -101,15 +100,12 @@ module opah_baseline_gate #(
     end
   end
 
-  // The shut counter counts valid samples refused in a row outside a trigger's hold; empty slots
-  // and slots inside a trigger's hold leave it as it is. A trigger or an admission ends the run,
-  // and the SHUT_LIMIT-th refusal restarts the window instead of counting on.
+  // Only an admission shows that b still fits the input, so only an admission clears the count; a
+  // trigger pauses it for its hold, so a trigger train cannot keep a moved baseline unfollowed.
   assign gate_shut_last = (gate_shut_count_q == SHUT_W'(SHUT_LIMIT - 1));
-  assign gate_shut_refused_s1 = input_gate_slot_s1.valid & ~gate_guard_admit_s1 &
-      ~input_gate_slot_s1.trig & ~gate_trig_hold_active;
-  assign gate_window_restart_s1 = gate_shut_refused_s1 & gate_shut_last & ~input_all_flush_s1;
-  assign gate_shut_clear_s1 = input_gate_slot_s1.trig | gate_guard_admit_s1 |
-      gate_window_restart_s1;
+  assign gate_shut_counted_s1 = gate_self_s1 & ~input_gate_slot_s1.trig & ~gate_trig_hold_active;
+  assign gate_window_restart_s1 = gate_shut_counted_s1 & gate_shut_last & ~input_all_flush_s1;
+  assign gate_shut_clear_s1 = gate_guard_admit_s1 | gate_window_restart_s1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -118,7 +114,7 @@ module opah_baseline_gate #(
       gate_shut_count_q <= '0;
     end else if (gate_shut_clear_s1) begin
       gate_shut_count_q <= '0;
-    end else if (gate_shut_refused_s1) begin
+    end else if (gate_shut_counted_s1) begin
       gate_shut_count_q <= gate_shut_count_q + SHUT_W'(1);
     end
   end

@@ -9,8 +9,11 @@ package opah_baseline_pkg;
   localparam int AVG_LOG2_MAX_DEFAULT = 10;
   localparam int PRE_GUARD_MAX_DEFAULT = 31;
   localparam int HOLD_MAX_DEFAULT = 1023;
-  // 164 us at 25 MHz: above a 3,000-sample pulse without a trigger and the largest hold after it.
+  // 164 us at 25 MHz: longer than any pulse of the channel stays beyond T outside its trigger's
+  // hold, so only a moved baseline runs the shut counter out.
   localparam int SHUT_LIMIT_DEFAULT = 4096;
+  // A shut counter of at most 20 bits.
+  localparam int SHUT_LIMIT_MAX = 1 << 20;
 
   // Input stage, decision slot and output registers: out_valid follows in_valid by G + 3 clocks.
   localparam int LATENCY_EXTRA = 3;
