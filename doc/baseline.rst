@@ -364,7 +364,8 @@ T while the estimate is held (a DC step, or a drift through a long hold), every 
 self-gate against the old b, withdraw itself and restart the hold, and the window would stay shut
 for good, with triggers or without. The gate therefore counts, in a shut counter (SHUT_W bits,
 0 .. SHUT_LIMIT - 1), the **self-gating samples outside a trigger's hold** since the last
-admission, in the s1 clock of each slot:
+admission, in the s1 clock of each slot. Here and below an admission is the gate's: a sample that
+enters the line with its admit mark (a trigger may still withdraw it there):
 
 ======================================================= ===========================================
 s1 slot                                                 shut counter at the edge ending the clock
@@ -378,7 +379,9 @@ any other (empty; a trigger's; in a trigger's hold;     holds
 held but within T of b)
 ======================================================= ===========================================
 
-Only an admission clears the count. A trigger pauses it for its hold and does not clear it, so a
+Only an admission clears the count (so a stream in which every sample that enters the line
+admitted is withdrawn by a trigger within G clocks could keep it low: the estimate is then held
+by the triggers' own rule). A trigger pauses it for its hold and does not clear it, so a
 train of triggers cannot keep a moved baseline from being followed: the self-gating samples
 between the trigger holds add up until the limit. Samples inside a trigger's hold do not count,
 so a triggered pulse that falls within T of b before its hold ends adds nothing; a pulse without a
@@ -700,7 +703,9 @@ default-width structs as defaults.
   window_gate_full, window_gate_baseline [S_W]. out: ``gate_guard_withdraw_s1``,
   ``gate_guard_admit_s1``, ``gate_window_restart_s1`` (the shut limit's restart, in the s1 clock
   of the counted sample that reaches it). State: the hold counter and the trigger-hold counter
-  (H_W bits each), the shut counter (SHUT_W bits), all 0 at reset and flush.
+  (H_W bits each), the shut counter (SHUT_W bits), all 0 at reset and flush. The unit alone
+  takes SHUT_LIMIT from 2 to 2^20 (``opah_baseline_pkg::SHUT_LIMIT_MAX``); the top's lower end
+  PRE_GUARD_MAX + 1 is the decision slot's (Shut limit).
 
 ``opah_baseline_guard`` #(DATA_W, PRE_GUARD_MAX, slot1_t, slot2_t)
   in: input_guard_slot_s1, input_all_flush_s1, gate_guard_withdraw_s1, gate_guard_admit_s1,
