@@ -5,8 +5,11 @@ fraction, the restored value by rounding that fraction half up; mapped to cycles
 latency, the flush and reset rules and the sticky-flag rule), the derived constants and the
 extreme windows, the rounding and self-gating formulas against exact rationals, the window unit
 against a plain sum, the specification's cycle tables, the shut limit (its counter table, the
-Bound table and the counter's rules), and random sessions. Exits non-zero on failure."""
+Bound table, the Bound with triggers worked out from the pins alone, trigger trains, the
+counter's rules, the decision slot of a restart), and random sessions. Exits non-zero on
+failure."""
 
+import bisect
 import math
 import sys
 from fractions import Fraction
@@ -44,9 +47,9 @@ def full_pins(params, line):
 # whose admission landed by the s1 clock of t (samples up to t - 2 - G); t withdraws when it has
 # a trigger or, with the window full, abs(x - mean) > T; t is held when a withdraw came in
 # t - H .. t - 1; t is admitted when valid, neither withdrawn nor held, and no withdraw comes in
-# t .. t + G. The shut limit counts the valid samples refused in a row since the segment's start,
-# the last trigger or the last sample taken (neither withdrawn nor held in its own clock), not
-# counting those within H after a trigger; the SHUT_LIMIT-th empties the window from cycle t + 2,
+# t .. t + G. The shut limit counts the self-gating samples without a trigger and not within H
+# after a trigger, since the segment's start, the last sample taken (neither withdrawn nor held
+# in its own clock) or the last restart; the SHUT_LIMIT-th empties the window from cycle t + 2,
 # after the sample of t - 1 - G is decided, and no withdraw up to and including it holds a later
 # sample. Every sample is restored against the window of the samples admitted before it, and
 # leaves G + 3 clocks after its pins cycle unless the flush that ends its segment comes within
@@ -141,7 +144,7 @@ def golden(params, lines):
             withdraws = set()
             last_withdraw = None    # the last withdraw that started a hold
             last_trigger = None
-            refused_run = 0         # valid samples refused in a row outside a trigger's hold
+            shut_count = 0          # self-gating samples outside trigger holds since a taken one
             samples = []
             applied = 0
 
@@ -203,17 +206,18 @@ def golden(params, lines):
                 check(held or not in_trig_hold,
                       f"reading: pins cycle {cycle} in a trigger's hold and not held")
                 pre_admit = bool(valid and not withdraw and not held)
-                # Shut limit: the SHUT_LIMIT-th valid sample refused in a row outside a
-                # trigger's hold restarts the window and ends the hold.
+                # Shut limit: the SHUT_LIMIT-th self-gating sample outside trigger holds since
+                # the last sample taken restarts the window and ends the hold; a trigger, its
+                # hold, a gap and a held sample within T leave the count.
                 restart = False
-                if trig or pre_admit:
-                    refused_run = 0
-                elif valid and not in_trig_hold:
-                    refused_run += 1
+                if pre_admit:
+                    shut_count = 0
+                elif self_gate and not trig and not in_trig_hold:
+                    shut_count += 1
                     # (The epoch's last slot has no s1 clock: a reset or the end comes first.)
-                    if refused_run == p.shut_limit and cycle < last:
+                    if shut_count == p.shut_limit and cycle < last:
                         restart = True
-                        refused_run = 0
+                        shut_count = 0
                 if withdraw:
                     withdraws.add(cycle)
                     record["withdraws"].append({"cycle": cycle, "trig": trig,
@@ -228,6 +232,7 @@ def golden(params, lines):
                               "self_gate": int(self_gate), "held": int(held),
                               "in_trig_hold": int(in_trig_hold), "restart": int(restart),
                               "pre_admit": int(pre_admit), "guard": guard,
+                              "counted": int(bool(self_gate and not trig and not in_trig_hold)),
                               "n": n, "segment": len(record["segments"]) - 1,
                               "out_cycle": None}
                     samples.append(sample)
@@ -418,12 +423,14 @@ def check_derived():
                                     "HOLD_MAX": 1023, "SHUT_LIMIT": 4096}, "default parameters")
     check(om.REDUCED.generics() == {"DATA_W": 8, "AVG_LOG2_MAX": 3, "PRE_GUARD_MAX": 3,
                                     "HOLD_MAX": 15, "SHUT_LIMIT": 32}, "reduced parameters")
-    # SHUT_LIMIT: at least HOLD_MAX + 2 and PRE_GUARD_MAX + 1, at most 2^20; the shut counter
-    # (0 .. SHUT_LIMIT - 1) in SHUT_W bits. HOLD_MAX 65535 takes SHUT_LIMIT 65537 and up.
+    # SHUT_LIMIT: PRE_GUARD_MAX + 1 .. 2^20, whatever HOLD_MAX (a limit below HOLD_MAX is
+    # legal); the shut counter (0 .. SHUT_LIMIT - 1) in SHUT_W bits.
+    check(om.SHUT_LIMIT_MAX == 1 << 20, "SHUT_LIMIT_MAX is 2^20")
     for pre_guard_max, hold_max in ((3, 15), (31, 1023), (63, 1), (1, 65534), (1, 65535),
-                                    (7, 6), (7, 5)):
-        lowest = max(hold_max + 2, pre_guard_max + 1)
-        for limit in (lowest - 1, lowest, lowest + 1, 65536, 65537, 1 << 20, (1 << 20) + 1):
+                                    (7, 6), (7, 5), (1, 15), (3, 1)):
+        lowest = pre_guard_max + 1
+        for limit in (lowest - 1, lowest, lowest + 1, hold_max + 1, hold_max + 2, 65536, 65537,
+                      1 << 20, (1 << 20) + 1):
             legal = lowest <= limit <= 1 << 20
             try:
                 params = om.Params(data_w=8, avg_log2_max=3, pre_guard_max=pre_guard_max,
@@ -438,7 +445,18 @@ def check_derived():
                   == params.shut_w and (limit - 1) < (1 << params.shut_w)
                   and (limit - 1) >= (1 << (params.shut_w - 1)), f"SHUT_W at SHUT_LIMIT {limit}")
     check(om.Params(shut_limit=65536).shut_w == 16 and om.Params(shut_limit=1 << 20).shut_w == 20
-          and om.Params(hold_max=30, shut_limit=33).shut_w == 6, "SHUT_W at 65536, 2^20 and 33")
+          and om.Params(hold_max=30, shut_limit=33).shut_w == 6
+          and om.Params(pre_guard_max=1, shut_limit=2).shut_w == 1,
+          "SHUT_W at 65536, 2^20, 33 and 2")
+    # The gate alone takes 2 .. 2^20 at any widths.
+    for limit in (0, 1, 2, 3, 1 << 20, (1 << 20) + 1):
+        try:
+            gate = om.Gate(om.REDUCED, shut_limit=limit)
+        except ValueError:
+            check(not 2 <= limit <= 1 << 20, f"the gate alone refuses SHUT_LIMIT {limit}")
+            continue
+        check(2 <= limit <= 1 << 20 and gate.shut_limit == limit,
+              f"the gate alone takes SHUT_LIMIT {limit}")
 
 
 def check_widths(params):
@@ -930,17 +948,20 @@ def shut_pins(params, avg_log2, threshold, hold, guard):
     return pins
 
 
-def check_shut_table(params):
-    """The shut counter table row by row on the gate unit: flush and reset clear, a trigger with
-    and without a sample clears, an admission clears, a refused sample outside a trigger's hold
-    counts (self-gated and held), the count at SHUT_LIMIT - 1 restarts and clears the hold (a
-    self-gating one loads no hold), an empty slot and a refused sample in a trigger's hold hold
-    the counter; the trigger-hold counter."""
+def check_shut_table(params, limit=None):
+    """The shut counter table row by row on the gate unit (alone at its own `limit` when given;
+    T = 0, b = 0, H = 2): flush and reset clear; an admission clears; a self-gating sample
+    without a trigger outside a trigger's hold counts, held or not; the SHUT_LIMIT-th restarts,
+    loads no hold and clears the hold counter; a trigger with and without a sample (exceeding or
+    not), a self-gating or held sample in a trigger's hold, a held sample within T and an empty
+    slot leave the count; the trigger-hold counter."""
     p = params
-    limit = p.shut_limit
-    hold = min(2, p.hold_max)
+    gate = om.Gate(p, shut_limit=limit)
+    limit = gate.shut_limit
+    if p.hold_max < 2:
+        raise ValueError(f"{p}: the shut table runs with H = 2")
+    hold = 2
     working = om.Working(n=0, t=0, h=hold, g=0)
-    gate = om.Gate(p)
     exceed = 1                 # abs(1 - 0) > T = 0: self-gates against b = 0
     # (valid, trig, x, flush) and the expected (shut, restart, hold, trig_hold) after it.
     rows = []
@@ -948,50 +969,74 @@ def check_shut_table(params):
     def row(valid, trig, x, flush, shut, restart, hold_after, trig_hold_after, what):
         rows.append(((valid, trig, x, flush), (shut, restart, hold_after, trig_hold_after), what))
 
+    def pause(count):
+        """Slots that leave a count of `count`, from hold H and trigger hold 0 to both 0."""
+        row(1, 0, 0, 0, count, 0, 1, 0, "held within T: holds")
+        row(0, 0, 0, 0, count, 0, 0, 0, "empty: holds")
+        row(0, 1, 0, 0, count, 0, hold, hold, "trigger without a sample: holds")
+        row(1, 0, exceed, 0, count, 0, hold, 1, "self-gated in a trigger's hold: holds")
+        row(1, 1, 0, 0, count, 0, hold, hold, "trigger with a held sample: holds")
+        row(1, 1, exceed, 0, count, 0, hold, hold, "trigger with an exceeding sample: holds")
+        row(0, 0, 0, 0, count, 0, 1, 1, "empty in a trigger's hold: holds")
+        row(1, 0, 0, 0, count, 0, 0, 0, "held in a trigger's hold: holds")
+
     row(1, 0, exceed, 0, 1, 0, hold, 0, "self-gated: + 1")
-    row(1, 0, 0, 0, 2, 0, hold - 1, 0, "held: + 1")
-    row(0, 0, 0, 0, 2, 0, hold - 2, 0, "empty: holds")
+    row(1, 0, 0, 0, 1, 0, 1, 0, "held within T: holds")
+    row(0, 0, 0, 0, 1, 0, 0, 0, "empty: holds")
     row(1, 0, 0, 0, 0, 0, 0, 0, "admitted: 0")
+    row(0, 1, 0, 0, 0, 0, hold, hold, "trigger without a sample at 0: holds")
+    row(1, 0, exceed, 0, 0, 0, hold, 1, "self-gated in a trigger's hold: holds")
+    row(1, 0, 0, 0, 0, 0, 1, 0, "held in a trigger's hold: holds")
+    row(1, 0, 0, 0, 0, 0, 0, 0, "held after the trigger's hold, within T: holds")
     row(1, 0, exceed, 0, 1, 0, hold, 0, "self-gated: + 1")
-    row(0, 1, 0, 0, 0, 0, hold, hold, "trigger without a sample: 0")
-    row(1, 0, exceed, 0, 0, 0, hold, hold - 1, "self-gated in a trigger's hold: holds")
-    row(1, 0, 0, 0, 0, 0, hold - 1, hold - 2, "held in a trigger's hold: holds")
-    row(1, 0, 0, 0, 1, 0, hold - 2, 0, "held after the trigger's hold: + 1")
-    row(1, 1, 0, 0, 0, 0, hold, hold, "trigger with a sample: 0")
-    row(1, 0, 0, 0, 0, 0, hold - 1, hold - 1, "held in a trigger's hold: holds")
-    row(0, 0, 0, 0, 0, 0, hold - 2, hold - 2, "empty in a trigger's hold: holds")
-    count = 0
-    while count < limit - 1:
-        count += 1
-        row(1, 0, exceed, 0, count, 0, hold, 0, f"self-gated: {count}")
-        if count == 2:
-            row(0, 0, 0, 0, count, 0, hold - 1, 0, "empty: holds")
-    row(1, 0, 0, 0, 0, 1, 0, 0, "held at SHUT_LIMIT - 1: restart, hold cleared")
-    row(1, 0, 0, 0, 0, 0, 0, 0, "admitted after the restart")
+    pause(1)
+    row(1, 1, exceed, 0, 1, 0, hold, hold, "trigger with an exceeding sample, hold 0: holds")
+    row(1, 0, 0, 0, 1, 0, 1, 1, "held in a trigger's hold: holds")
+    row(1, 0, 0, 0, 1, 0, 0, 0, "held in a trigger's hold: holds")
+    row(1, 0, 0, 0, 0, 0, 0, 0, "admitted: 0")
+    # A run to the limit with every pausing slot after its first count.
     for count in range(1, limit):
         row(1, 0, exceed, 0, count, 0, hold, 0, f"self-gated: {count}")
+        if count == 1:
+            pause(1)
     row(1, 0, exceed, 0, 0, 1, 0, 0, "self-gated at SHUT_LIMIT - 1: restart, no hold")
+    row(1, 0, 0, 0, 0, 0, 0, 0, "admitted after the restart")
+    # A trigger before every counted sample: the samples between the holds add up.
+    for count in range(1, limit + 1):
+        row(1, 1, exceed, 0, count - 1, 0, hold, hold, "a trigger's: holds")
+        row(1, 0, exceed, 0, count - 1, 0, hold, 1, "self-gated in a trigger's hold: holds")
+        row(1, 0, exceed, 0, count - 1, 0, hold, 0, "self-gated in a trigger's hold: holds")
+        if count < limit:
+            row(1, 0, exceed, 0, count, 0, hold, 0, f"self-gated after the hold: {count}")
+        else:
+            row(1, 0, exceed, 0, 0, 1, 0, 0, "self-gated after the hold at SHUT_LIMIT - 1: "
+                "restart, hold cleared")
     row(1, 0, exceed, 0, 1, 0, hold, 0, "self-gated: + 1")
     row(0, 0, 0, 1, 0, 0, 0, 0, "flush: 0")
     row(1, 0, exceed, 0, 1, 0, hold, 0, "self-gated: + 1")
-    row(1, 1, exceed, 0, 0, 0, hold, hold, "trigger: 0, both holds")
+    row(1, 1, exceed, 0, 1, 0, hold, hold, "trigger: holds, both holds loaded")
+    hold_before = 0
     for index, (inputs, want, what) in enumerate(rows):
         valid, trig, x, flush = inputs
         withdraw, admit, self_gate, held, restart = gate.step(valid, trig, x, flush, working, 1,
                                                               0)
         got = (gate.shut, restart, gate.hold, gate.trig_hold)
-        check(got == want, f"{p}: shut table row {index} ({what}): shut, restart, hold, "
-              f"trigger hold {got}, want {want}")
-        check(withdraw == int(bool(not flush and (trig or (valid and x == exceed)))),
-              f"{p}: shut table row {index} ({what}): withdraw {withdraw}")
+        check(got == want, f"{p} limit {limit}: shut table row {index} ({what}): shut, restart, "
+              f"hold, trigger hold {got}, want {want}")
+        want_withdraw = int(bool(not flush and (trig or (valid and x == exceed))))
+        want_admit = int(bool(valid and not want_withdraw and not hold_before))
+        check(withdraw == want_withdraw and admit == want_admit,
+              f"{p} limit {limit}: shut table row {index} ({what}): withdraw {withdraw}, "
+              f"admit {admit}")
+        hold_before = want[2]
     gate.step(1, 0, exceed, 0, working, 1, 0)
     gate.reset()
     check((gate.shut, gate.hold, gate.trig_hold) == (0, 0, 0), f"{p}: reset clears the counters")
 
 
 def check_shut_bound(params, avg_log2, threshold, hold, guard, step, dither, trig_first=False):
-    """The Bound table on a quiet channel, a sample every clock, no trigger: a step of `step`
-    LSB from a window of zeros; the samples of p .. p + SHUT_LIMIT - 1 refused, the last
+    """The Bound table on a channel with no trigger, a sample every clock: a step of `step` LSB
+    from a window of zeros; the samples of p .. p + SHUT_LIMIT - 1 self-gate, the last
     restarting the window; p + SHUT_LIMIT .. p + SHUT_LIMIT + 2^N - 1 admitted, out
     unrestored; from p + SHUT_LIMIT + 2^N restored (G + 3 clocks later) against the mean of
     samples after the restart, within T. `dither` adds -1, 0, +1 in turn. With `trig_first` the
@@ -1041,31 +1086,249 @@ def check_shut_bound(params, avg_log2, threshold, hold, guard, step, dither, tri
             break
 
 
+
+
+def shut_expect(limit, width, hold, guard, p0, pre, triggers, end):
+    """The Bound with triggers from the pins alone, for samples every clock from pins cycle p0
+    to end - 1, all of them more than T from the old b until the restart and within T of the
+    new one after it, `pre` counted samples before p0 and no admission since: the counted
+    samples are those neither a trigger's nor in t + 1 .. t + H of a trigger t; the
+    SHUT_LIMIT-th restarts the window; the fill is the first 2^N samples after it outside every
+    span t - G .. t + H. Returns (restart or None, fill list, in_span)."""
+    triggers = sorted(triggers)
+    trigger_set = set(triggers)
+
+    def first_from(cycle):
+        index = bisect.bisect_left(triggers, cycle)
+        return triggers[index] if index < len(triggers) else None
+
+    def in_trigger_hold(u):
+        t = first_from(u - hold)
+        return t is not None and t < u
+
+    def in_span(u):
+        t = first_from(u - hold)
+        return t is not None and t <= u + guard
+
+    count = pre
+    restart = None
+    fill = []
+    for u in range(p0, end):
+        if restart is None:
+            if u not in trigger_set and not in_trigger_hold(u):
+                count += 1
+                if count == limit:
+                    restart = u
+        elif not in_span(u):
+            fill.append(u)
+            if len(fill) == width:
+                break
+    return restart, fill, in_span
+
+
+def check_shut_triggers(params, avg_log2, threshold, hold, guard, step, triggers, length,
+                        pulse=0, decay=1, pre=0, what=""):
+    """The Bound with triggers, from a window of zeros (b = 0): `pre` single exceeding samples,
+    each followed by its hold of zeros (held, within T: the counter is `pre` at p, no admission),
+    then from p a step of `step` LSB dithered by -1, 0, +1, a sample every clock for `length`
+    clocks, with in_trig at p + each of `triggers` and on each a pulse of `pulse` LSB decaying by
+    e every `decay` clocks, confined to the trigger's own sample and its hold (clamped to the
+    sample range). From the pins alone (shut_expect): the restart at the SHUT_LIMIT-th counted
+    sample, the fill outside the spans t - G .. t + H. The outputs: before the restart's line
+    restored against the old b and nothing admitted; from it unrestored until the fill, with
+    exactly the fill admitted; after the fill every sample restored (no second restart), those
+    outside the spans within T (and admitted, without pulses). Returns (restart, fill)."""
+    p = params
+    limit = p.shut_limit
+    width = 1 << avg_log2
+    h = min(hold, p.hold_max)
+    g = min(guard, p.pre_guard_max)
+    if pre and (h == 0 or pre >= limit):
+        raise ValueError("pre-counted samples need a hold and fewer than SHUT_LIMIT")
+    label = (f"shut with triggers {p} N {avg_log2} T {threshold} H {hold} G {guard} step {step}"
+             f" pulse {pulse} pre {pre} {what}")
+    pins = shut_pins(p, avg_log2, threshold, hold, guard)
+    first = pins.now
+    values = []
+    for _ in range(pre):
+        values += [step] + [0] * h
+    p0 = first + len(values)
+    trigger_cycles = sorted({p0 + offset for offset in triggers if 0 <= offset < length})
+    sign = 1 if step > 0 else -1
+    extra = [0.0] * length
+    for t in trigger_cycles:
+        for k in range(h + 1):
+            if t - p0 + k < length:
+                extra[t - p0 + k] += pulse * math.exp(-k / decay)
+    for offset in range(length):
+        x = step + ((offset * 7) % 3) - 1 + sign * round(extra[offset])
+        values.append(min(max(x, p.data_min), p.data_max))
+    pins.samples(values, trig=[t - first for t in trigger_cycles])
+    pins.idle(g + 4)
+    end = first + len(values)
+    restart, fill, in_span = shut_expect(limit, width, h, g, p0, pre, trigger_cycles, end)
+    outputs, _, _, restarts, _ = shut_play(p, pins.lines, label)
+    check(restarts == ([restart] if restart is not None else []),
+          f"{label}: restarts {restarts}, want {restart}")
+    complete = len(fill) == width
+    last_fill = fill[-1] if complete else None
+    fill_set = set(fill)
+    after = 0
+    for u in range(first, end):
+        out = outputs[u + g + 3]
+        ok = out["out_valid"] == 1
+        if restart is None or u < restart - g:
+            ok = ok and out["restored_ok"] == 1 and out["out_admitted"] == 0
+            stage = "before the restart"
+        elif last_fill is None or u <= last_fill:
+            ok = ok and out["restored_ok"] == 0 and out["out_admitted"] == int(u in fill_set)
+            stage = "the fill"
+        else:
+            ok = ok and out["restored_ok"] == 1
+            stage = "after the fill"
+            if not in_span(u):
+                after += 1
+                ok = ok and abs(out["out_data"]) <= threshold
+                if not pulse:
+                    ok = ok and out["out_admitted"] == 1
+        if not check(ok, f"{label}: output of sample {u} (p + {u - p0}, {stage}): {out}"):
+            break
+    if restart is not None and complete:
+        check(after > 0, f"{label}: no sample outside the spans after the fill")
+    return restart, fill
+
+
+def check_shut_train(params, avg_log2, threshold, hold, guard, step, period, offset, pulse=0,
+                     decay=1):
+    """A trigger every `period` clocks from p + `offset` after a step (check_shut_triggers): the
+    count between the holds, period - H - 1 samples a period, adds up to the restart (none when
+    period <= H + 1: every sample is a trigger's or in its hold); the fill, when period >
+    G + H + 1 leaves samples outside the spans; the run ends a while after the fill, or with a
+    trigger's hold. Returns (restart, fill complete)."""
+    p = params
+    limit = p.shut_limit
+    width = 1 << avg_log2
+    h = min(hold, p.hold_max)
+    g = min(guard, p.pre_guard_max)
+    per_period = max(period - h - 1, 0)
+    cap = offset + (limit // max(per_period, 1) + width + 3) * period + limit + 4 * width + g + 40
+    triggers = list(range(offset, cap, period))
+    restart, fill, _ = shut_expect(limit, width, h, g, 0, 0, triggers, cap)
+    # Without a restart or a fill the run ends with the last trigger's hold, so that no tail
+    # after the train counts or fills.
+    if restart is None:
+        length = triggers[bisect.bisect_left(triggers, 2 * limit)] + h + 1
+    elif len(fill) < width:
+        length = triggers[bisect.bisect_left(triggers, restart + 2 * period)] + h + 1
+    else:
+        length = fill[-1] + min(period, 4 * width + 40) + g + h + 12
+    what = f"a trigger every {period} clocks from p + {offset}"
+    restart, fill = check_shut_triggers(p, avg_log2, threshold, hold, guard, step,
+                                        [t for t in triggers if t < length], length, pulse,
+                                        decay, what=what)
+    want_restart = per_period > 0
+    want_fill = period > g + h + 1
+    check((restart is not None) == want_restart and (len(fill) == width) == want_fill,
+          f"shut {p} {what} (H {h}, G {g}): restart {restart}, fill {len(fill)}")
+    return restart, len(fill) == width
+
+
+def check_shut_trains(params, avg_log2, threshold, hold, guard, step, pulse, decay,
+                      periods=None):
+    """Trigger trains after a step, with and without a pulse on each trigger, at periods from
+    H + 1 to SHUT_LIMIT + H (or the `periods` given): H + 1 (never restarts), H + 2 (one counted
+    a period), G + H + 1 (restarts; the spans leave nothing to fill), G + H + 2, one between and
+    SHUT_LIMIT + H (SHUT_LIMIT - 1 counted a period); from the step's first sample and from
+    later (fewer than SHUT_LIMIT samples before the first trigger). Returns the runs."""
+    p = params
+    limit = p.shut_limit
+    h = min(hold, p.hold_max)
+    g = min(guard, p.pre_guard_max)
+    if periods is None:
+        periods = sorted({h + 1, h + 2, g + h + 1, g + h + 2, (g + 2 * h + limit + 2) // 2,
+                          limit + h})
+    runs = 0
+    for period in periods:
+        for amplitude in (0, pulse):
+            for offset in sorted({0, min(1 + period // 3, limit - 1)}):
+                check_shut_train(p, avg_log2, threshold, hold, guard, step, period, offset,
+                                 amplitude, decay)
+                runs += 1
+    return runs
+
+
+def check_shut_bound_triggers(params, avg_log2, threshold, hold, guard, step, pulse, decay,
+                              seed):
+    """The Bound with triggers at irregular trigger spacings (from one clock, a retrigger inside
+    a hold, to beyond SHUT_LIMIT + H), with and without pulses, with the counter 0 and not 0 at
+    p (1 and SHUT_LIMIT - 1 or 40 counted before it: the restart comes sooner)."""
+    p = params
+    limit = p.shut_limit
+    width = 1 << avg_log2
+    h = min(hold, p.hold_max)
+    g = min(guard, p.pre_guard_max)
+    rng = np.random.default_rng(seed)
+    runs = 0
+    for pre in sorted({0, 1, min(limit - 1, 40)} if h else {0}):
+        for amplitude in (0, pulse):
+            spacings = [1, max(h, 1), h + 1, h + 2, g + h + 2, 2 * h + 5, limit + h,
+                        limit + h + 1]
+            triggers = []
+            t = int(rng.integers(0, h + 3))
+            cap = 20 * (limit + g + h + width) + 200
+            while t < cap:
+                triggers.append(t)
+                t += int(rng.choice(spacings))
+            restart, fill, _ = shut_expect(limit, width, h, g, 0, pre, triggers, cap)
+            if restart is None or len(fill) < width:
+                raise ValueError(f"{p}: trigger list without a restart and a fill")
+            length = fill[-1] + 4 * width + g + h + 40
+            check_shut_triggers(p, avg_log2, threshold, hold, guard, step,
+                                [t for t in triggers if t < length], length, amplitude, decay,
+                                pre, what="at irregular triggers")
+            runs += 1
+    return runs
+
+
 def check_shut_counter(params):
     """The counter's rules through the block, each against the reading: SHUT_LIMIT - 1
-    refusals (self-gated and held mixed) do not restart and SHUT_LIMIT do; a trigger (with and
-    without a sample) and an admission clear the count; gaps hold it; refused samples inside a
-    trigger's hold of H = HOLD_MAX are not counted; a train of retriggered holds never
-    restarts; a flush and a reset in the middle of a run clear it."""
+    self-gating samples (with held samples within T between them, not counted) do not restart
+    and SHUT_LIMIT do; a trigger (with and without a sample) holds the count and its hold is not
+    counted; an admission clears it; gaps hold it; samples inside a trigger's hold of
+    H = HOLD_MAX are not counted; a train of retriggered holds never restarts, a train with one
+    sample between its holds does; a flush and a reset in the middle of a count clear it."""
     p = params
     limit = p.shut_limit
     big = 5                    # T = 4, b = 0: self-gates
     for guard in (0, 2, p.pre_guard_max):
         g = min(guard, p.pre_guard_max)
-        # SHUT_LIMIT - 1 and SHUT_LIMIT refusals: k self-gated, then h held zeros.
+        # SHUT_LIMIT - 1 and SHUT_LIMIT self-gating samples, each followed by 0 .. H held zeros.
         for h in sorted({0, 1, min(5, p.hold_max), p.hold_max}):
             for total in (limit - 1, limit):
-                k = total - h
                 pins = shut_pins(p, 1, 4, h, guard)
                 first = pins.now
-                pins.samples([big] * k + [0] * (h + 8))
+                values = []
+                bigs = []
+                for index in range(total):
+                    bigs.append(first + len(values))
+                    values += [big] + [0] * (index % (h + 1))
+                pins.samples(values + [0] * (h + 8))
                 pins.idle(g + 4)
-                label = f"shut {p} G {guard} H {h}: {k} self-gated and {h} held"
-                _, _, _, restarts, entered = shut_play(p, pins.lines, label)
-                want = [first + total - 1] if total == limit else []
+                label = f"shut {p} G {guard} H {h}: {total} self-gated, held zeros between"
+                _, events, _, restarts, entered = shut_play(p, pins.lines, label)
+                if total == limit:
+                    want, taken = [bigs[-1]], bigs[-1] + 1
+                else:
+                    want, taken = [], bigs[-1] + h + 1
                 check(restarts == want, f"{label}: restarts {restarts}, want {want}")
-                check(entered[first + total] == 1, f"{label}: the sample after the run refused")
-        # A trigger clears: with a sample and in a gap, inside a run; its hold is not counted.
+                check(entered[taken] == 1 and not any(entered[u] for u in range(first, taken)),
+                      f"{label}: the first sample taken is not pins cycle {taken}")
+                counts = [event["shut"] for event in events if event["entered"]
+                          and event["entered"][0] in bigs]
+                check(counts == [index % limit for index in range(1, total + 1)],
+                      f"{label}: the count at each self-gating sample {counts}")
+        # A trigger holds the count: with a sample and in a gap, inside a count; its hold is
+        # not counted.
         for hold in sorted({0, min(3, p.hold_max), p.hold_max}):
             for in_gap in (False, True):
                 pins = shut_pins(p, 1, 4, hold, guard)
@@ -1076,10 +1339,13 @@ def check_shut_counter(params):
                 pins.idle(g + 4)
                 label = (f"shut {p} G {guard} H {hold}: a trigger "
                          + ("in a gap" if in_gap else "with a sample"))
-                _, _, _, restarts, _ = shut_play(p, pins.lines, label)
+                _, events, _, restarts, _ = shut_play(p, pins.lines, label)
                 trigger = first + k
-                want = [trigger + hold + limit]
+                want = [trigger + hold + limit - k]
                 check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+                at = [event["shut"] for event in events if event["withdraw"]
+                      and event["withdraw"]["pin_cycle"] == trigger]
+                check(at == [k], f"{label}: the count after the trigger {at}, want [{k}]")
         # An admission clears (H = 0: a zero between the exceeding samples is taken).
         pins = shut_pins(p, 1, 4, 0, guard)
         first = pins.now
@@ -1090,8 +1356,8 @@ def check_shut_counter(params):
         _, _, _, restarts, entered = shut_play(p, pins.lines, label)
         check(entered[first + k] == 1 and restarts == [first + k + limit],
               f"{label}: restarts {restarts}, want [{first + k + limit}]")
-        # Gaps hold: the restart at the SHUT_LIMIT-th refused sample, whatever the gaps (one of
-        # them 3 SHUT_LIMIT clocks long, a run of gaps alone never restarting).
+        # Gaps hold: the restart at the SHUT_LIMIT-th self-gating sample, whatever the gaps (one
+        # of them 3 SHUT_LIMIT clocks long, a run of gaps alone never restarting).
         pins = shut_pins(p, 1, 4, 2, guard)
         values = []
         for index in range(limit + 4):
@@ -1108,8 +1374,8 @@ def check_shut_counter(params):
         valid_cycles = [first + offset for offset, value in enumerate(values) if value is not None]
         check(restarts == [valid_cycles[limit - 1]],
               f"{label}: restarts {restarts}, want [{valid_cycles[limit - 1]}]")
-        # Refused samples inside a trigger's hold of HOLD_MAX are not counted: the step's first
-        # sample has a trigger, the count starts after its hold.
+        # Self-gating samples inside a trigger's hold of HOLD_MAX are not counted: the step's
+        # first sample has a trigger, the count starts after its hold.
         pins = shut_pins(p, 1, 4, p.hold_max, guard)
         first = pins.now
         pins.samples([big] * (p.hold_max + limit + 8), trig=[0])
@@ -1120,7 +1386,8 @@ def check_shut_counter(params):
         check(restarts == want, f"{label}: restarts {restarts}, want {want}")
         # A train of retriggered holds of HOLD_MAX over exceeding samples, 3 SHUT_LIMIT long,
         # never restarts; the count starts after the last hold. The same over quiet samples
-        # (held, in the trigger's hold) never restarts and admits after the hold.
+        # (held, in the trigger's hold) never restarts and admits after the hold. A train with
+        # one sample between the holds restarts at the SHUT_LIMIT-th such sample.
         for level in (big, 0):
             pins = shut_pins(p, 1, 4, p.hold_max, guard)
             first = pins.now
@@ -1136,7 +1403,17 @@ def check_shut_counter(params):
             if not level:
                 check(entered[last_trigger + p.hold_max + 1] == 1,
                       f"{label}: the sample after the last hold refused")
-        # A flush and a reset in the middle of a run clear the count: after either, the window
+        period = p.hold_max + 2
+        pins = shut_pins(p, 1, 4, p.hold_max, guard)
+        first = pins.now
+        triggers = list(range(0, (limit + 2) * period, period))
+        pins.samples([big] * ((limit + 2) * period), trig=triggers)
+        pins.idle(g + 4)
+        label = f"shut {p} G {guard}: a train of triggers {period} clocks apart"
+        _, _, _, restarts, _ = shut_play(p, pins.lines, label)
+        want = [first + (limit - 1) * period + p.hold_max + 1]
+        check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+        # A flush and a reset in the middle of a count clear it: after either, the window
         # fills again with zeros and a new run restarts only at its own SHUT_LIMIT-th sample.
         for how in ("flush", "reset"):
             pins = shut_pins(p, 1, 4, 2, guard)
@@ -1149,7 +1426,7 @@ def check_shut_counter(params):
             second = pins.now
             pins.samples([big] * (limit + 4))
             pins.idle(g + 4)
-            label = f"shut {p} G {guard}: a {how} in a run"
+            label = f"shut {p} G {guard}: a {how} in a count"
             _, events, _, restarts, _ = shut_play(p, pins.lines, label)
             want = [second + limit - 1]
             check(restarts == want, f"{label}: restarts {restarts}, want {want}")
@@ -1163,59 +1440,95 @@ def check_shut_counter(params):
 
 
 def check_shut_single(params):
-    """At the lowest legal SHUT_LIMIT (HOLD_MAX + 2), H = HOLD_MAX: one exceeding sample and
-    its hold (1 + H refused) never restart, however often; two exceeding samples in a row and
-    the hold (H + 2) do, at the last held sample."""
+    """A single exceeding sample counts one, whatever its hold: followed by its hold of H held
+    zeros (within T, not counted) and one zero taken, it never restarts, however often; spaced
+    H + 1 apart (each the first sample after the last one's hold, nothing taken between), the
+    SHUT_LIMIT-th restarts. With H at HOLD_MAX and SHUT_LIMIT below it too."""
     p = params
-    if p.shut_limit != max(p.hold_max + 2, p.pre_guard_max + 1):
-        raise ValueError(f"{p}: not the lowest legal SHUT_LIMIT")
     big = 5
     for guard in (0, 1, p.pre_guard_max):
         g = min(guard, p.pre_guard_max)
-        pins = shut_pins(p, 1, 4, p.hold_max, guard)
-        first = pins.now
-        values = []
-        for _ in range(6):
-            values += [big] + [0] * (p.hold_max + 1)
-        pins.samples(values + [0] * 4)
-        pins.idle(g + 4)
-        label = f"shut {p} G {guard}: single exceeding samples with their holds"
-        _, _, _, restarts, entered = shut_play(p, pins.lines, label)
-        check(restarts == [], f"{label}: restarts {restarts}")
-        taken = [first + offset for offset, value in enumerate(values)
-                 if entered.get(first + offset)]
-        want = [first + index * (p.hold_max + 2) + p.hold_max + 1 for index in range(6)]
-        check(taken == want, f"{label}: samples taken {taken}, want {want}")
-        if p.shut_limit != p.hold_max + 2:
-            continue
-        pins = shut_pins(p, 1, 4, p.hold_max, guard)
-        first = pins.now
-        pins.samples([big, big] + [0] * (p.hold_max + 6))
-        pins.idle(g + 4)
-        label = f"shut {p} G {guard}: two exceeding samples and their hold"
-        _, _, _, restarts, _ = shut_play(p, pins.lines, label)
-        want = [first + p.hold_max + 1]
-        check(restarts == want, f"{label}: restarts {restarts}, want {want}")
+        for hold in sorted({1, p.hold_max}):
+            pins = shut_pins(p, 1, 4, hold, guard)
+            first = pins.now
+            repeats = p.shut_limit + 3
+            values = ([big] + [0] * (hold + 1)) * repeats
+            pins.samples(values + [0] * 4)
+            pins.idle(g + 4)
+            label = f"shut {p} G {guard} H {hold}: single exceeding samples, each with a taken one"
+            _, events, _, restarts, entered = shut_play(p, pins.lines, label)
+            check(restarts == [], f"{label}: restarts {restarts}")
+            taken = [first + offset for offset in range(len(values)) if entered[first + offset]]
+            want = [first + index * (hold + 2) + hold + 1 for index in range(repeats)]
+            check(taken == want, f"{label}: samples taken {taken[:4]}, want {want[:4]}")
+            counts = {event["entered"][0]: event["shut"] for event in events if event["entered"]}
+            check(all(counts[first + index * (hold + 2)] == 1 for index in range(repeats)),
+                  f"{label}: an exceeding sample does not count one")
+            pins = shut_pins(p, 1, 4, hold, guard)
+            first = pins.now
+            pins.samples(([big] + [0] * hold) * (p.shut_limit + 1) + [0] * (hold + 4))
+            pins.idle(g + 4)
+            label = f"shut {p} G {guard} H {hold}: single exceeding samples {hold + 1} apart"
+            _, _, _, restarts, entered = shut_play(p, pins.lines, label)
+            restart = first + (p.shut_limit - 1) * (hold + 1)
+            check(restarts == [restart], f"{label}: restarts {restarts}, want [{restart}]")
+            check(not any(entered[u] for u in range(first, restart + 1)),
+                  f"{label}: a sample taken before the restart")
 
 
 def check_shut_decision_slot(params):
-    """The s2 slot of the restart clock is not admitted also when SHUT_LIMIT = G + 1 and the run
-    is exactly the G + 1 slots after an admitted sample: that sample entered the line with its
-    admit mark and the run's first (self-gating) sample withdraws it. The model raises if an
-    admitted s2 slot meets a restart."""
+    """The s2 slot of the restart clock is never admitted. At SHUT_LIMIT = G + 1 with the counted
+    samples exactly the G + 1 slots after an admitted sample, that sample is the s2 slot: it
+    entered the line with its admit mark and the first counted (self-gating) sample withdraws it.
+    With G below PRE_GUARD_MAX, and with held samples within T, a trigger and its hold or gaps
+    between the admission and the counted samples, the slot came after the admission. The model
+    raises if an admitted s2 slot meets a restart; here also the pins say so."""
     p = params
-    g = p.pre_guard_max
-    if p.shut_limit != g + 1:
+    limit = p.shut_limit
+    big = 5
+    if limit != p.pre_guard_max + 1:
         raise ValueError(f"{p}: SHUT_LIMIT is not PRE_GUARD_MAX + 1")
-    pins = shut_pins(p, 1, 4, 0, g)
-    first = pins.now
-    pins.samples([0] + [5] * (p.shut_limit + 4))
-    pins.idle(g + 4)
-    label = f"shut {p}: the decision slot of a restart at SHUT_LIMIT = G + 1"
-    outputs, _, _, restarts, entered = shut_play(p, pins.lines, label)
-    check(restarts == [first + p.shut_limit], f"{label}: restarts {restarts}")
-    check(entered[first] == 1 and outputs[first + g + 3]["out_admitted"] == 0,
-          f"{label}: the slot decided in the restart clock")
+    inserts = {"none": [], "held": [0, 0], "trigger": ["trig", 0, 0, big], "gaps": [None] * 3}
+    for guard in sorted({0, 1, p.pre_guard_max}):
+        g = min(guard, p.pre_guard_max)
+        for hold in sorted({0, 2, p.hold_max}):
+            for name, insert in inserts.items():
+                if name in ("held", "trigger") and hold < 2:
+                    continue
+                pins = shut_pins(p, 1, 4, hold, guard)
+                first = pins.now
+                values = [0, big]
+                trig = []
+                for item in insert:
+                    if item == "trig":
+                        trig.append(len(values))
+                        values.append(big)
+                    else:
+                        values.append(item)
+                values += [big] * (limit + hold + 4)
+                pins.samples(values, trig=trig)
+                pins.idle(g + 4)
+                label = (f"shut {p} G {guard} H {hold}: the decision slot of a restart, "
+                         f"{name} between")
+                outputs, _, _, restarts, entered = shut_play(p, pins.lines, label)
+                counted = [first + 1]
+                trig_end = None
+                for offset in range(2, len(values)):
+                    u = first + offset
+                    if values[offset] is None:
+                        continue
+                    if offset in trig:
+                        trig_end = u + min(hold, p.hold_max)
+                        continue
+                    if values[offset] == big and (trig_end is None or u > trig_end):
+                        counted.append(u)
+                restart = counted[limit - 1]
+                check(restarts == [restart], f"{label}: restarts {restarts}, want [{restart}]")
+                slot = restart - g - 1
+                out = outputs[slot + g + 3]
+                check(entered[first] == 1 and (slot < first or out["out_valid"] == 0
+                                               or out["out_admitted"] == 0),
+                      f"{label}: the slot of pins cycle {slot} decided in the restart clock")
 
 
 # ---------------------------------------------------------------------------------------------
@@ -1275,7 +1588,37 @@ def random_session(params, rng, cycles):
     return pins.lines
 
 
-def check_random(params, rng, sessions, cycles):
+SHUT_COVER = ("restart", "clear_admit", "trigger_holds", "gap", "in_trig_hold", "held_in_t")
+
+
+def shut_cover(events, tally):
+    """Count the shut counter's cases of the specification's cover points cp_shut_* in a run's
+    events (the count before a clock is the one after the clock before), each as the counter
+    table says: a trigger, an empty slot and a held sample within T leave a nonzero count, an
+    admission clears it, a self-gating sample in a trigger's hold is not counted."""
+    before = 0
+    for event in events:
+        if not event["active"]:
+            before = 0
+            continue
+        after = event["shut"]
+        entered = event["entered"]
+        trig = event["withdraw"] is not None and event["withdraw"]["trig"]
+        tally["restart"] += event["shut_restart"]
+        if before and entered is not None and entered[1]:
+            tally["clear_admit"] += check(after == 0, "an admission leaves the count")
+        if before and trig:
+            tally["trigger_holds"] += check(after == before, "a trigger changes the count")
+        if before and entered is None and not trig and event["discarded"] is None:
+            tally["gap"] += check(after == before, "an empty slot changes the count")
+        if event["self_gate"] and event["in_trig_hold"] and not trig:
+            tally["in_trig_hold"] += check(after == before, "a sample in a trigger's hold counts")
+        if before and entered is not None and entered[2] and not event["self_gate"] and not trig:
+            tally["held_in_t"] += check(after == before, "a held sample within T counts")
+        before = after
+
+
+def check_random(params, rng, sessions, cycles, tally=None):
     """Random sessions against the reading; returns the number of shut restarts in them."""
     restarts = 0
     for session in range(sessions):
@@ -1286,6 +1629,8 @@ def check_random(params, rng, sessions, cycles):
         check(got == record["restarts"], f"{label}: restarts {got}, the reading "
               f"{record['restarts']}")
         restarts += len(got)
+        if tally is not None:
+            shut_cover(events, tally)
     return restarts
 
 
@@ -1312,12 +1657,18 @@ def main():
     restarts = check_random(smallest, rng, 8, 800)
     restarts += check_random(om.REDUCED, rng, 24, 1500)
     restarts += check_random(om.DEFAULT, rng, 8, 1500)
-    # The shut limit: the reduced and default sets and the lowest legal limits, one bound by
-    # HOLD_MAX + 2 and one by PRE_GUARD_MAX + 1.
-    low_hold = om.Params(data_w=8, avg_log2_max=3, pre_guard_max=3, hold_max=15, shut_limit=17)
+    # The shut limit: the reduced and default sets and the lowest legal limits, PRE_GUARD_MAX + 1
+    # (4, below HOLD_MAX 15; 8 with PRE_GUARD_MAX 7; 2 with PRE_GUARD_MAX 1), and the gate alone
+    # at 2 and 3; the default widths with SHUT_LIMIT 64 for the trigger trains whose restart
+    # would take hundreds of thousands of clocks at 4,096.
+    low_hold = om.Params(data_w=8, avg_log2_max=3, pre_guard_max=3, hold_max=15, shut_limit=4)
     low_guard = om.Params(data_w=8, avg_log2_max=3, pre_guard_max=7, hold_max=2, shut_limit=8)
-    for params in (om.REDUCED, low_hold, low_guard, om.DEFAULT):
+    low_two = om.Params(data_w=8, avg_log2_max=3, pre_guard_max=1, hold_max=15, shut_limit=2)
+    default_64 = om.Params(shut_limit=64)
+    for params in (om.REDUCED, low_hold, low_guard, low_two, om.DEFAULT):
         check_shut_table(params)
+    for params, limit in ((om.REDUCED, 2), (om.REDUCED, 3), (om.DEFAULT, 2)):
+        check_shut_table(params, limit)
     bounds = [
         (om.REDUCED, 2, 3, 5, 2, 12, True, False),
         (om.REDUCED, 3, 3, 15, 3, -12, True, False),
@@ -1325,40 +1676,69 @@ def main():
         (om.REDUCED, 2, 3, 15, 3, 12, True, True),
         (low_hold, 2, 3, 15, 3, 12, True, False),
         (low_hold, 1, 3, 0, 0, -4, False, False),
+        (low_hold, 2, 3, 15, 3, 12, True, True),
         (low_guard, 2, 3, 2, 7, 12, True, False),
         (low_guard, 3, 3, 2, 7, 4, False, True),
+        (low_two, 1, 3, 15, 1, 12, True, False),
+        (low_two, 0, 3, 15, 0, -4, False, True),
         (om.DEFAULT, 4, 30, 20, 4, 120, True, False),
         (om.DEFAULT, 10, 30, 1023, 31, -31, False, False),
         (om.DEFAULT, 4, 30, 1023, 4, 120, True, True),
     ]
     for params, avg_log2, threshold, hold, guard, step, dither, trig_first in bounds:
         check_shut_bound(params, avg_log2, threshold, hold, guard, step, dither, trig_first)
-    for params in (om.REDUCED, low_hold, low_guard):
+    # The Bound with triggers: trains and irregular triggers, with and without pulses (confined
+    # to their triggers' holds).
+    trains = 0
+    trains += check_shut_trains(om.REDUCED, 2, 3, 12, 3, 12, 100, 2)
+    trains += check_shut_trains(om.REDUCED, 1, 3, 0, 0, 12, 100, 2)
+    trains += check_shut_trains(low_hold, 2, 3, 15, 3, 12, 100, 2)
+    trains += check_shut_trains(low_guard, 2, 3, 2, 7, 12, 100, 1)
+    trains += check_shut_trains(low_two, 1, 3, 15, 1, 12, 100, 2)
+    trains += check_shut_trains(default_64, 4, 30, 100, 4, 120, 3000, 10)
+    trains += check_shut_trains(om.DEFAULT, 4, 30, 100, 4, 120, 3000, 10,
+                                periods=[101, 1000, 4196])
+    irregular = 0
+    for seed, (params, avg_log2, threshold, hold, guard, step, pulse, decay) in enumerate([
+            (om.REDUCED, 2, 3, 12, 3, 12, 100, 2),
+            (om.REDUCED, 0, 3, 3, 0, -12, 100, 1),
+            (low_hold, 2, 3, 15, 3, 12, 100, 2),
+            (low_guard, 3, 3, 2, 7, 12, 100, 1),
+            (low_two, 1, 3, 15, 1, 12, 100, 2),
+            (om.DEFAULT, 4, 30, 100, 4, 120, 3000, 10)]):
+        irregular += check_shut_bound_triggers(params, avg_log2, threshold, hold, guard, step,
+                                               pulse, decay, 3200 + seed)
+    for params in (om.REDUCED, low_hold, low_guard, low_two):
         check_shut_counter(params)
-    check_shut_single(low_hold)
-    check_shut_single(low_guard)
-    check_shut_decision_slot(low_guard)
+        check_shut_single(params)
+    for params in (low_hold, low_guard, low_two):
+        check_shut_decision_slot(params)
     shut_rng = np.random.default_rng(3101)
-    lowest = om.Params(data_w=4, avg_log2_max=1, pre_guard_max=1, hold_max=1, shut_limit=3)
+    lowest = om.Params(data_w=4, avg_log2_max=1, pre_guard_max=1, hold_max=1, shut_limit=2)
+    tally = {name: 0 for name in SHUT_COVER}
     low_restarts = 0
-    for params in (low_hold, low_guard, lowest):
-        low_restarts += check_random(params, shut_rng, 6, 1500)
-    check(low_restarts > 0, "no shut restart in the random sessions at the lowest limits")
+    for params in (low_hold, low_guard, low_two, lowest):
+        low_restarts += check_random(params, shut_rng, 6, 1500, tally)
+    for name in SHUT_COVER:
+        check(tally[name] > 0, f"random sessions at the lowest limits: no case of cp_shut_{name}")
     if FAILURES:
         print(f"FAIL check_model: {len(FAILURES)} failures")
         return 1
+    cover = ", ".join(f"{name} {tally[name]}" for name in SHUT_COVER)
     print("PASS check_model: derived constants and extreme windows at both sets; rounding "
           "(exhaustive at the reduced set) and self-gating against exact rationals; the window "
           "against a plain sum at every N; the specification's trigger, self-gating, N = 0, "
           "2^N-th admission, ring, flush, reset and status tables; 40 random sessions against "
           f"the sample-level reading (8 of them at DATA_W 4, AVG_LOG2_MAX 1; {restarts} shut "
-          "restarts); the shut limit: SHUT_LIMIT's legal range and SHUT_W, the counter table "
-          "row by row, the Bound table at both sets and the lowest limits (11 runs), the "
-          "counter's rules through the block (SHUT_LIMIT - 1 and SHUT_LIMIT refusals, trigger, "
-          "admission, gaps, a trigger's hold of HOLD_MAX, a train of triggers, flush, reset), "
-          "one exceeding sample and its hold at SHUT_LIMIT = HOLD_MAX + 2, the decision slot "
-          f"at SHUT_LIMIT = G + 1, 18 random sessions at the lowest limits ({low_restarts} "
-          "restarts)")
+          "restarts); the shut limit: SHUT_LIMIT's legal range (PRE_GUARD_MAX + 1 .. 2^20, the "
+          "gate alone 2 .. 2^20) and SHUT_W, the counter table row by row (8 parameter sets and "
+          f"limits), the Bound table ({len(bounds)} runs), the Bound with triggers ({trains} "
+          f"runs of trigger trains, {irregular} at irregular triggers), the counter's rules "
+          "through the block (SHUT_LIMIT - 1 and SHUT_LIMIT self-gating samples with held ones "
+          "between, a trigger holding, admission, gaps, a trigger's hold of HOLD_MAX, trains of "
+          "triggers, flush, reset), a single exceeding sample counting one, the decision slot "
+          "at SHUT_LIMIT = G + 1, 24 random sessions at the lowest limits "
+          f"({low_restarts} restarts; counter cases: {cover})")
     return 0
 
 

@@ -5,6 +5,8 @@ ring and read-ahead, restore, sticky flags). The sample-level reading it is chec
 in check_model.py."""
 
 LATENCY_EXTRA = 3
+SHUT_LIMIT_MAX = 1 << 20      # opah_baseline_pkg::SHUT_LIMIT_MAX
+SHUT_LIMIT_GATE_MIN = 2       # the gate alone; the top takes PRE_GUARD_MAX + 1 and up
 
 
 def to_signed(value, width):
@@ -33,8 +35,7 @@ class Params:
     def __init__(self, data_w=16, avg_log2_max=10, pre_guard_max=31, hold_max=1023,
                  shut_limit=4096):
         legal = (4 <= data_w <= 16 and 1 <= avg_log2_max <= 12 and 1 <= pre_guard_max <= 63
-                 and 1 <= hold_max <= 65535 and hold_max + 2 <= shut_limit <= 1 << 20
-                 and pre_guard_max + 1 <= shut_limit)
+                 and 1 <= hold_max <= 65535 and pre_guard_max + 1 <= shut_limit <= SHUT_LIMIT_MAX)
         if not legal:
             raise ValueError("parameter set outside the specification's legal range")
         self.data_w = data_w
@@ -161,10 +162,17 @@ def exceeds(params, x, baseline, threshold):
 
 class Gate:
     """opah_baseline_gate: the withdraw and admit verdict on the s1 slot, the hold counter, the
-    trigger-hold counter and the shut counter with its restart of the window (Shut limit)."""
+    trigger-hold counter and the shut counter with its restart of the window (Shut limit): the
+    counter counts the self-gating samples without a trigger outside a trigger's hold, only an
+    admission (or a flush, a reset, the restart) clears it, and every other slot leaves it.
+    `shut_limit` runs the gate alone at a limit of its own (2 .. 2^20; the block's is the
+    parameter set's)."""
 
-    def __init__(self, params):
+    def __init__(self, params, shut_limit=None):
         self.params = params
+        self.shut_limit = params.shut_limit if shut_limit is None else shut_limit
+        if not SHUT_LIMIT_GATE_MIN <= self.shut_limit <= SHUT_LIMIT_MAX:
+            raise ValueError(f"the gate's SHUT_LIMIT {self.shut_limit} outside 2 .. 2^20")
         self.reset()
 
     def reset(self):
@@ -173,14 +181,17 @@ class Gate:
         self.shut = 0
         self.restart = 0
         self.in_trig_hold = 0
+        self.counted = 0
 
     def step(self, valid, trig, x, flush, working, full, baseline):
         """One s1 clock: returns (withdraw, admit, self_gate, held, restart), restart the shut
         limit's restart of the window at the edge ending this clock, and advances the counters;
-        `in_trig_hold` tells whether the slot was in a trigger's hold."""
+        `in_trig_hold` tells whether the slot was in a trigger's hold, `counted` whether the shut
+        counter counted it."""
         p = self.params
         self.restart = 0
         self.in_trig_hold = 0
+        self.counted = 0
         if flush:
             self.reset()
             return 0, 0, 0, 0, 0
@@ -191,11 +202,11 @@ class Gate:
         admit = int(bool(valid and not withdraw and not held))
         if admit and in_trig_hold:
             raise AssertionError("a slot in a trigger's hold is admitted")
-        refused = valid and not admit
-        if trig or admit:
+        counted = int(bool(self_gate and not trig and not in_trig_hold))
+        if admit:
             self.shut = 0
-        elif refused and not in_trig_hold:
-            if self.shut == p.shut_limit - 1:
+        elif counted:
+            if self.shut == self.shut_limit - 1:
                 self.shut = 0
                 self.restart = 1
             else:
@@ -211,12 +222,13 @@ class Gate:
         elif self.trig_hold:
             self.trig_hold -= 1
         self.in_trig_hold = in_trig_hold
+        self.counted = counted
         if self.hold > p.hold_max:
             raise AssertionError("hold counter above HOLD_MAX")
         if self.hold < self.trig_hold:
             raise AssertionError(f"hold counter {self.hold} below the trigger-hold counter "
                                  f"{self.trig_hold}")
-        if not 0 <= self.shut <= p.shut_limit - 1:
+        if not 0 <= self.shut <= self.shut_limit - 1:
             raise AssertionError(f"shut counter {self.shut} above SHUT_LIMIT - 1")
         return withdraw, admit, self_gate, held, self.restart
 
