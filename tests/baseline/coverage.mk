@@ -45,9 +45,10 @@ baseline_COV_PLAN_POINTS := \
   cp_hold_max:any:c_hold_max \
   cp_shut_restart:any:c_shut_restart \
   cp_shut_clear_admit:any:c_shut_clear_admit \
-  cp_shut_clear_trigger:any:c_shut_clear_trigger \
+  cp_shut_trigger_holds:any:c_shut_trigger_holds \
   cp_shut_gap:any:c_shut_gap \
   cp_shut_in_trig_hold:any:c_shut_in_trig_hold \
+  cp_shut_held_in_t:any:c_shut_held_in_t \
   cp_sat_high:any:c_sat_high \
   cp_sat_low:any:c_sat_low \
   cp_round_half_pos:any:c_round_half_pos \

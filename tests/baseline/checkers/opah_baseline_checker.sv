@@ -60,12 +60,12 @@ module opah_baseline_checker #(
 
   // Pin history, sampled at every edge: bit j is the value of the cycle j + 1 clocks ago (rst_n:
   // high at that cycle's end with no fall since).
-  logic [2:0] rst_n_history;
-  logic [1:0] registered_history;
-  logic [1:0] flush_history;
-  logic [1:0] capture_history;
-  logic [1:0] clamp_history;
-  logic [1:0] status_clear_history;
+  logic [2:0] rst_n_history_q;
+  logic [1:0] registered_history_q;
+  logic [1:0] flush_history_q;
+  logic [1:0] capture_history_q;
+  logic [1:0] clamp_history_q;
+  logic [1:0] status_clear_history_q;
   logic       registered;
   logic       capture_now;
   logic       clamp_now;
@@ -74,13 +74,13 @@ module opah_baseline_checker #(
   int         avg_pins;
   int         guard_now;
   int         guard_q;
-  int         avg_history          [2];
+  int         avg_history_q          [2];
 
   // The specification's release: the pins of a cycle are registered when rst_n was high at the two
   // edges before it and at the edge that ends it; the first such cycle, r+1, captures the settings,
   // as does every registered flush.
-  assign registered = rst_n && rst_n_history[0] && rst_n_history[1];
-  assign capture_now = registered && (!registered_history[0] || flush);
+  assign registered = rst_n && rst_n_history_q[0] && rst_n_history_q[1];
+  assign capture_now = registered && (!registered_history_q[0] || flush);
   assign clamp_now = capture_now && (int'(avg_log2) > AVG_LOG2_MAX || int'(gate_hold) > HOLD_MAX
       || int'(pre_guard) > PRE_GUARD_MAX);
   assign guard_pins = (int'(pre_guard) > PRE_GUARD_MAX) ? PRE_GUARD_MAX : int'(pre_guard);
@@ -91,9 +91,9 @@ module opah_baseline_checker #(
 
   // The expected output pipeline. A reset loses every sample in flight; a flush on the pins of
   // cycle f drops every sample whose output is due from cycle f + 2 on.
-  logic                     pend_valid[PENDING];
-  logic                     pend_trig [PENDING];
-  logic signed [DATA_W-1:0] pend_data [PENDING];
+  logic                     pend_valid_q[PENDING];
+  logic                     pend_trig_q [PENDING];
+  logic signed [DATA_W-1:0] pend_data_q [PENDING];
 
   // rst_n of the cycles before and the histories it gates (registered cycles, their flushes,
   // captures and clamps, the G in force, the samples due out), cleared at once by rst_n as the
@@ -101,52 +101,53 @@ module opah_baseline_checker #(
   // the same.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rst_n_history      <= '0;
-      registered_history <= '0;
-      flush_history      <= '0;
-      capture_history    <= '0;
-      clamp_history      <= '0;
-      guard_q            <= 0;
-      for (int slot = 0; slot < PENDING; slot++) pend_valid[slot] <= 1'b0;
+      rst_n_history_q      <= '0;
+      registered_history_q <= '0;
+      flush_history_q      <= '0;
+      capture_history_q    <= '0;
+      clamp_history_q      <= '0;
+      guard_q              <= 0;
+      for (int slot = 0; slot < PENDING; slot++) pend_valid_q[slot] <= 1'b0;
     end else begin
-      rst_n_history      <= {rst_n_history[1:0], 1'b1};
-      registered_history <= {registered_history[0], registered};
-      flush_history      <= {flush_history[0], registered && flush};
-      capture_history    <= {capture_history[0], capture_now};
-      clamp_history      <= {clamp_history[0], clamp_now};
+      rst_n_history_q      <= {rst_n_history_q[1:0], 1'b1};
+      registered_history_q <= {registered_history_q[0], registered};
+      flush_history_q      <= {flush_history_q[0], registered && flush};
+      capture_history_q    <= {capture_history_q[0], capture_now};
+      clamp_history_q      <= {clamp_history_q[0], clamp_now};
       if (capture_now) guard_q <= guard_pins;
       for (int slot = 0; slot < PENDING; slot++) begin
-        if (flush_history[0] || slot == PENDING - 1) pend_valid[slot] <= 1'b0;
-        else pend_valid[slot] <= pend_valid[slot+1];
+        if (flush_history_q[0] || slot == PENDING - 1) pend_valid_q[slot] <= 1'b0;
+        else pend_valid_q[slot] <= pend_valid_q[slot+1];
       end
-      if (taken_now) pend_valid[guard_now+2] <= 1'b1;
+      if (taken_now) pend_valid_q[guard_now+2] <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    status_clear_history <= {status_clear_history[0], status_clear};
-    avg_history          <= '{avg_pins, avg_history[0]};
+    status_clear_history_q <= {status_clear_history_q[0], status_clear};
+    avg_history_q          <= '{avg_pins, avg_history_q[0]};
     for (int slot = 0; slot < PENDING - 1; slot++) begin
-      pend_trig[slot] <= pend_trig[slot+1];
-      pend_data[slot] <= pend_data[slot+1];
+      pend_trig_q[slot] <= pend_trig_q[slot+1];
+      pend_data_q[slot] <= pend_data_q[slot+1];
     end
     if (taken_now) begin
-      pend_trig[guard_now+2] <= in_trig;
-      pend_data[guard_now+2] <= in_data;
+      pend_trig_q[guard_now+2] <= in_trig;
+      pend_data_q[guard_now+2] <= in_data;
     end
   end
 
   logic                     expected_valid;
   logic                     expected_trig;
   logic signed [DATA_W-1:0] expected_x;
-  assign expected_valid = rst_n && pend_valid[0];
-  assign expected_trig  = expected_valid && pend_trig[0];
-  assign expected_x     = pend_data[0];
+  assign expected_valid = rst_n && pend_valid_q[0];
+  assign expected_trig  = expected_valid && pend_trig_q[0];
+  assign expected_x     = pend_data_q[0];
 
   // Every output is 0 while rst_n is low and in the three cycles after (the synchronizer's two
   // edges and the first cycle out of reset, r+1).
   logic outputs_quiet;
-  assign outputs_quiet = !rst_n || !rst_n_history[0] || !rst_n_history[1] || !rst_n_history[2];
+  assign outputs_quiet = !rst_n || !rst_n_history_q[0] || !rst_n_history_q[1]
+      || !rst_n_history_q[2];
 
   a_outputs_quiet_in_reset :
   assert property (@(posedge clk) disable iff (!checks_on)
@@ -178,7 +179,7 @@ module opah_baseline_checker #(
   else $error("restored_ok without baseline_valid");
 
   a_out_holds :
-  assert property (@(posedge clk) disable iff (!checks_on || !rst_n || !rst_n_history[0])
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n || !rst_n_history_q[0])
       !out_valid |-> $stable(
       out_data
   ) && $stable(
@@ -190,68 +191,68 @@ module opah_baseline_checker #(
   // or restart, the last 2^N of them and their plain sum, as the window stood in the clock before
   // (a capture on the pins of cycle t, or a restart in the s1 clock t + 1, restarts it at edge
   // t + 2; the outputs show it from t + 3); emptied at once by rst_n, as the block's window is.
-  logic restart_history;
+  logic restart_done_q;
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) restart_history <= 1'b0;
-    else restart_history <= restart_s1;
+    if (!rst_n) restart_done_q <= 1'b0;
+    else restart_done_q <= restart_s1;
   end
 
-  longint window_samples[$];
-  longint window_sum;
-  longint plain_sum;
-  int     window_count;
-  int     window_n;
+  longint window_samples_q[$];
+  longint window_sum_q;
+  longint plain_sum_q;
+  int     window_count_q;
+  int     window_n_q;
   bit     window_full;
 
   // The plain sum over the kept samples, recomputed at every change of the window.
   function automatic longint samples_sum();
     longint total = 0;
-    foreach (window_samples[index]) total += window_samples[index];
+    foreach (window_samples_q[index]) total += window_samples_q[index];
     return total;
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_samples.delete();
-      window_sum   <= 0;
-      plain_sum    <= 0;
-      window_count <= 0;
-      window_n     <= 0;
-    end else if (capture_history[1]) begin
-      window_samples.delete();
-      window_sum   <= 0;
-      plain_sum    <= 0;
-      window_count <= 0;
-      window_n     <= avg_history[1];
-    end else if (restart_history) begin
-      // the working N stays
-      window_samples.delete();
-      window_sum   <= 0;
-      plain_sum    <= 0;
-      window_count <= 0;
+      window_samples_q.delete();
+      window_sum_q   <= 0;
+      plain_sum_q    <= 0;
+      window_count_q <= 0;
+      window_n_q     <= 0;
+    end else if (capture_history_q[1]) begin
+      window_samples_q.delete();
+      window_sum_q   <= 0;
+      plain_sum_q    <= 0;
+      window_count_q <= 0;
+      window_n_q     <= avg_history_q[1];
+    end else if (restart_done_q) begin
+      // a restart keeps the working settings: only a capture takes new ones
+      window_samples_q.delete();
+      window_sum_q   <= 0;
+      plain_sum_q    <= 0;
+      window_count_q <= 0;
     end else if (out_admitted) begin
       longint sum;
-      sum = window_sum + longint'(expected_x);
-      window_samples.push_back(longint'(expected_x));
-      if (window_samples.size() > (1 << window_n)) sum -= window_samples.pop_front();
-      window_sum   <= sum;
-      plain_sum    <= samples_sum();
-      window_count <= window_count + 1;
+      sum = window_sum_q + longint'(expected_x);
+      window_samples_q.push_back(longint'(expected_x));
+      if (window_samples_q.size() > (1 << window_n_q)) sum -= window_samples_q.pop_front();
+      window_sum_q   <= sum;
+      plain_sum_q    <= samples_sum();
+      window_count_q <= window_count_q + 1;
     end
   end
 
-  assign window_full = window_count >= (1 << window_n);
+  assign window_full = window_count_q >= (1 << window_n_q);
 
   // restored_ok never high before 2^N admissions since the reset, capture or restart; exactly,
   // out_valid with the window full, and baseline_valid is the window full.
   a_restored_ok_filled :
   assert property (@(posedge clk) disable iff (!checks_on) restored_ok |-> window_full)
-  else $error("restored_ok after %0d admissions at N %0d", window_count, window_n);
+  else $error("restored_ok after %0d admissions at N %0d", window_count_q, window_n_q);
 
   // The decision slot of a restart clock is never an admitted one (the window would drop it).
   a_restart_drops_no_admission :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
-      restart_history |-> !out_admitted)
+      restart_done_q |-> !out_admitted)
   else $error("out_admitted with the sample decided in the clock of a restart");
 
   a_restored_ok_exact :
@@ -261,11 +262,11 @@ module opah_baseline_checker #(
 
   a_baseline_valid_exact :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n) baseline_valid == window_full)
-  else $error("baseline_valid %b, the window of %0d admissions", baseline_valid, window_count);
+  else $error("baseline_valid %b, the window of %0d admissions", baseline_valid, window_count_q);
 
   // The running sum seen at the pins: baseline_value is S 2^(A-N), S the plain sum of the window.
   longint expected_baseline;
-  assign expected_baseline = window_sum <<< (A - window_n);
+  assign expected_baseline = window_sum_q <<< (A - window_n_q);
 
   a_baseline_value_sum :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
@@ -274,14 +275,15 @@ module opah_baseline_checker #(
     $error(
         "baseline_value %0d, the window's sum %0d gives %0d",
         baseline_value,
-        window_sum,
+        window_sum_q,
         expected_baseline
     );
 
-  // The incremental sum above is itself checked against a plain sum over the kept samples.
+  // The checker's own running sum against a plain sum, so that a slip in the checker cannot hide a
+  // fault of the design's.
   a_window_plain_sum :
-  assert property (@(posedge clk) disable iff (!checks_on || !rst_n) window_sum == plain_sum)
-  else $error("checker: window sum %0d, plain sum %0d", window_sum, plain_sum);
+  assert property (@(posedge clk) disable iff (!checks_on || !rst_n) window_sum_q == plain_sum_q)
+  else $error("checker: window sum %0d, plain sum %0d", window_sum_q, plain_sum_q);
 
   // Saturation at the pins: with the window full, out_data is min(max(q, MIN), MAX) with
   // q = floor((x 2^A + 2^(A-1) - b) / 2^A), b the baseline_value it leaves with; out_sat exactly
@@ -314,18 +316,19 @@ module opah_baseline_checker #(
   // The sticky flags: set at the edge that lands the event, cleared by a status_clear of the pins
   // two cycles before for what was set earlier; the event of the clearing edge wins.
   logic flags_tracked;
-  assign flags_tracked = registered_history[1] && rst_n_history[0] && rst_n;
+  assign flags_tracked = registered_history_q[1] && rst_n_history_q[0] && rst_n;
 
   a_config_error_sticky :
   assert property (@(posedge clk) disable iff (!checks_on)
-      flags_tracked |-> config_error == (clamp_history[1] || (!status_clear_history[1] && $past(
+      flags_tracked |-> config_error == (clamp_history_q[1] || (!status_clear_history_q[1] && $past(
       config_error
   ))))
   else $error("config_error %b against the clamped captures and clears", config_error);
 
   a_sat_sticky :
   assert property (@(posedge clk) disable iff (!checks_on)
-      flags_tracked |-> sat_sticky == ((out_valid && out_sat) || (!status_clear_history[1] && $past(
+      flags_tracked |-> sat_sticky == ((out_valid && out_sat)
+      || (!status_clear_history_q[1] && $past(
       sat_sticky
   ))))
   else $error("sat_sticky %b against the saturated outputs and clears", sat_sticky);
@@ -365,9 +368,9 @@ module opah_baseline_checker #(
   assign cover_now[COVER_ROUND_HALF_POS] = restored_ok && exact_half && restore_difference > 0;
   assign cover_now[COVER_ROUND_HALF_NEG] = restored_ok && exact_half && restore_difference < 0;
   // the flush of the pins of cycle c - 2 restarted a full window (as it stood in its s1 clock)
-  assign cover_now[COVER_FLUSH_FULL] = flush_history[1] && window_full;
-  assign cover_now[COVER_FLUSH_HELD] = registered && flush && flush_history[0];
-  assign cover_now[COVER_CLEAR_RACE_SAT] = flags_tracked && status_clear_history[1] &&
+  assign cover_now[COVER_FLUSH_FULL] = flush_history_q[1] && window_full;
+  assign cover_now[COVER_FLUSH_HELD] = registered && flush && flush_history_q[0];
+  assign cover_now[COVER_CLEAR_RACE_SAT] = flags_tracked && status_clear_history_q[1] &&
       out_valid && out_sat;
   assign cover_now[COVER_CLEAR_RACE_CONFIG] = clamp_now && status_clear;
 
@@ -426,7 +429,7 @@ module opah_baseline_checker #(
     end
   end
 
-  // gate_threshold is part of the pin list but no property reads it.
+  // gate_threshold stays in the port list so that the bind names every pin; no property reads it.
   logic unused_pins;
   assign unused_pins = ^gate_threshold;
 

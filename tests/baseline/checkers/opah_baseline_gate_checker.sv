@@ -2,7 +2,8 @@
 // the exact test abs(x 2^A - b) > T 2^A of a valid sample with the window full; admit is valid,
 // not withdrawn, not held; the hold and trigger-hold counters load H and count down, the hold
 // never above H nor below the trigger hold, cleared by a restart; the shut limit from the checker's
-// own count of refused samples in a row outside a trigger's hold. Cover: the plan's gate points.
+// own count of self-gating samples outside its own trigger hold since the last admission. Cover:
+// the plan's gate points.
 module opah_baseline_gate_checker #(
     parameter  int DATA_W       = 16,
     parameter  int AVG_LOG2_MAX = 10,
@@ -10,7 +11,8 @@ module opah_baseline_gate_checker #(
     parameter  int SHUT_LIMIT   = 4096,
     localparam int S_W          = DATA_W + AVG_LOG2_MAX,
     localparam int H_W          = $clog2(HOLD_MAX + 1),
-    // the shut counter holds 0 .. SHUT_LIMIT - 1
+    // worked out here rather than taken from the package, so that the checker shares none of its
+    // arithmetic: the shut counter holds 0 .. SHUT_LIMIT - 1
     localparam int SHUT_W       = $clog2(SHUT_LIMIT)
 ) (
     input logic                     clk,
@@ -26,7 +28,7 @@ module opah_baseline_gate_checker #(
     input logic                     withdraw_s1,
     input logic                     admit_s1,
     input logic                     restart_s1,
-    // the unit's hold, trigger-hold and shut counters
+    // the unit's counters by name: the specification states the hold and shut rules on them
     input logic        [   H_W-1:0] hold_q,
     input logic        [   H_W-1:0] trig_hold_q,
     input logic        [SHUT_W-1:0] shut_count_q
@@ -40,7 +42,8 @@ module opah_baseline_gate_checker #(
   always @(posedge clk) if (!rst_n) reset_edges_seen <= {reset_edges_seen[0], 1'b1};
   assign checks_on = reset_edges_seen[1];
 
-  // The specification's test, in 64-bit integers: abs(x 2^A - b) against T 2^A.
+  // The specification's test abs(x 2^A - b) against T 2^A, in 64-bit integers so that no side
+  // wraps at any legal width.
   longint distance;
   longint limit;
   bit     exceed;
@@ -88,7 +91,7 @@ module opah_baseline_gate_checker #(
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n) !flush_s1 |-> hold_q <= hold)
   else $error("gate: hold counter %0d above H = %0d", hold_q, hold);
 
-  // A withdraw loads H, unless its slot restarts the window: a restart clears the hold.
+  // A restart clears the hold instead, so that the samples after it fill the emptied window.
   a_withdraw_loads_h :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
       !flush_s1 && withdraw_s1 && !restart_s1 |=> hold_q == $past(
@@ -124,7 +127,8 @@ module opah_baseline_gate_checker #(
         shut_count_q
     );
 
-  // The trigger-hold counter: only a trigger loads H; otherwise it counts down to 0.
+  // The trigger-hold counter marks the slots whose refusal a trigger explains, so only a trigger
+  // may load it.
   a_trig_hold_loads_h :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
       !flush_s1 && slot_trig_s1 |=> trig_hold_q == $past(
@@ -159,59 +163,69 @@ module opah_baseline_gate_checker #(
       int'(shut_count_q) <= SHUT_LIMIT - 1)
   else $error("gate: shut counter %0d above SHUT_LIMIT - 1 = %0d", shut_count_q, SHUT_LIMIT - 1);
 
-  // The shut limit in the unit's port terms, from the checker's own count: the valid slots refused
-  // in a row (not admitted) with no trigger and outside a trigger's hold, a trigger's hold being
-  // the checker's own count of H clocks after each trigger slot. A flush, a trigger or an
-  // admission ends the run; an empty slot or a refused one in a trigger's hold leaves it. A
-  // restart does not end it: the window restarts (empty, so no self-gating) and the hold is
-  // cleared, so the next valid slot without a trigger is admitted and the run never exceeds
-  // SHUT_LIMIT. That needs the window's side, as the shut bound proof assumes it: not full from
-  // the restart to the next valid slot. opah_baseline_window gives it; where a bench's window
-  // does not, the bound is not asserted for the rest of that run.
+  // The shut limit from the checker's own count, not the unit's verdicts: a copy of the unit's
+  // withdraw or hold logic would share its faults. A slot counts when it self-gates by the
+  // checker's own exact test, has no trigger and lies outside the checker's own trigger hold (H
+  // clocks after each trigger slot). Only an admission shows that b still fits the input, so only
+  // an admission, a flush, a reset or the restart clears the count; a trigger only pauses it, so a
+  // trigger train cannot keep a moved baseline unfollowed.
   int own_trig_hold_q;
-  int own_run_q;
+  int own_count_q;
   bit own_in_trig_hold;
+  bit own_self_gate;
   bit own_counted;
   bit own_clear;
   bit expect_restart;
+  assign own_in_trig_hold = own_trig_hold_q != 0;
+  assign own_self_gate = slot_valid_s1 && window_full && exceed;
+  assign own_counted = !flush_s1 && own_self_gate && !slot_trig_s1 && !own_in_trig_hold;
+  assign own_clear = flush_s1 || expect_admit;
+  assign expect_restart = own_counted && own_count_q == SHUT_LIMIT - 1;
+
+  // The restart empties the window and clears the hold, so the next valid slot is admitted and
+  // ends the shut; that needs the window's side, as the shut bound proof assumes it: not full from
+  // the restart's edge up to the next valid slot. opah_baseline_window gives it. Where a window
+  // breaks it, the bound and the admission after a restart are not asserted from that clock until
+  // the checker's count clears at an admission or a flush (from the clock after it), or at a reset.
+  bit limit_reached_q;
   bit restart_pending_q;
   bit window_followed_q;
   bit window_followed;
-  assign own_in_trig_hold = own_trig_hold_q != 0;
-  assign own_counted = !flush_s1 && slot_valid_s1 && !slot_trig_s1 && !admit_s1
-      && !own_in_trig_hold;
-  assign own_clear = flush_s1 || slot_trig_s1 || (slot_valid_s1 && admit_s1);
-  // Every SHUT_LIMIT-th refusal of the run restarts (only the first, where the window follows).
-  assign expect_restart = own_counted && own_run_q % SHUT_LIMIT == SHUT_LIMIT - 1;
   assign window_followed = window_followed_q && !(restart_pending_q && window_full);
 
-  // Cleared at once by rst_n, as the unit's counters are.
+  // Reset asynchronously, as the unit's counters are, so that a reset pulse between two edges
+  // clears both alike.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_trig_hold_q   <= 0;
-      own_run_q         <= 0;
+      own_count_q       <= 0;
+      limit_reached_q   <= 1'b0;
       restart_pending_q <= 1'b0;
       window_followed_q <= 1'b1;
     end else begin
       if (flush_s1) own_trig_hold_q <= 0;
       else if (slot_trig_s1) own_trig_hold_q <= int'(hold);
       else if (own_in_trig_hold) own_trig_hold_q <= own_trig_hold_q - 1;
-      if (own_clear) own_run_q <= 0;
-      else if (own_counted) own_run_q <= own_run_q + 1;
-      // a restart with no valid slot, trigger or flush since
+      if (own_clear || expect_restart) own_count_q <= 0;
+      else if (own_counted) own_count_q <= own_count_q + 1;
+      // The bound runs from admission to admission, across the restart: after a restart the
+      // next counted sample is already one too many.
+      if (own_clear) limit_reached_q <= 1'b0;
+      else if (expect_restart) limit_reached_q <= 1'b1;
+      // keyed to the unit's restart, so that the window side is asked of the restart that was made
       if (restart_s1 && !flush_s1) restart_pending_q <= 1'b1;
       else if (flush_s1 || slot_trig_s1 || slot_valid_s1) restart_pending_q <= 1'b0;
       window_followed_q <= own_clear || window_followed;
     end
   end
 
+  // Between two admissions at most SHUT_LIMIT samples self-gate outside a trigger's hold.
   a_shut_bound :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
-      window_followed |-> !(own_counted && own_run_q >= SHUT_LIMIT))
+      window_followed && limit_reached_q |-> !own_counted)
   else
     $error(
-        "gate: %0d valid samples refused in a row outside a trigger's hold, SHUT_LIMIT is %0d",
-        own_run_q + 1,
+        "gate: a self-gating sample outside a trigger's hold past SHUT_LIMIT = %0d since admission",
         SHUT_LIMIT
     );
 
@@ -220,9 +234,9 @@ module opah_baseline_gate_checker #(
       !flush_s1 |-> restart_s1 == expect_restart)
   else
     $error(
-        "gate: restart %0b at the %0d-th refused sample in a row outside a trigger's hold (%0s)",
+        "gate: restart %0b at the %0d-th self-gating sample outside a trigger's hold (%0s)",
         restart_s1,
-        own_run_q + int'(own_counted),
+        own_count_q + int'(own_counted),
         own_counted ? "counted" : "not counted"
     );
 
@@ -230,20 +244,20 @@ module opah_baseline_gate_checker #(
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n) flush_s1 |-> !restart_s1)
   else $error("gate: restart in a flush clock");
 
-  // The restart ends the shut: the first valid slot after it, unless a trigger or a flush acts
-  // first or on it, is admitted (the shut bound proof's own property, with its window side).
+  // A restart that left the next valid sample refused would let the shut go on; a trigger on that
+  // slot, or a flush, withdraws or drops it for its own reasons.
   a_admit_after_restart :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
       restart_pending_q && window_followed && !flush_s1 && slot_valid_s1 && !slot_trig_s1
       |-> admit_s1)
   else $error("gate: the first valid sample after a restart is refused (hold %0d)", hold_q);
 
-  // The unit's shut counter is the specification's table: the checker's run, 0 again at each
-  // restart.
+  // The unit's counter against the checker's count, every clock: a trigger, a held sample within
+  // T or an empty slot that moved it would show here before it shows in the restart.
   a_shut_count_table :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n)
-      int'(shut_count_q) == own_run_q % SHUT_LIMIT)
-  else $error("gate: shut counter %0d, the refused run gives %0d", shut_count_q, own_run_q);
+      int'(shut_count_q) == own_count_q)
+  else $error("gate: shut counter %0d, the checker's count %0d", shut_count_q, own_count_q);
 
   // ---------------------------------------------------------------------------------------------
   // Cover points of the test plan.
@@ -255,9 +269,10 @@ module opah_baseline_gate_checker #(
     C_HOLD_MAX,
     C_SHUT_RESTART,
     C_SHUT_CLEAR_ADMIT,
-    C_SHUT_CLEAR_TRIGGER,
+    C_SHUT_TRIGGER_HOLDS,
     C_SHUT_GAP,
     C_SHUT_IN_TRIG_HOLD,
+    C_SHUT_HELD_IN_T,
     COVER_COUNT
   } cover_point_e;
 
@@ -270,10 +285,13 @@ module opah_baseline_gate_checker #(
       && int'(hold) == HOLD_MAX;
   assign cover_now[C_SHUT_RESTART] = !flush_s1 && restart_s1 && window_full;
   assign cover_now[C_SHUT_CLEAR_ADMIT] = !flush_s1 && admit_s1 && shut_count_q != '0;
-  assign cover_now[C_SHUT_CLEAR_TRIGGER] = !flush_s1 && slot_trig_s1 && shut_count_q != '0;
+  assign cover_now[C_SHUT_TRIGGER_HOLDS] = !flush_s1 && slot_trig_s1 && shut_count_q != '0;
   assign cover_now[C_SHUT_GAP] = !flush_s1 && !slot_valid_s1 && !slot_trig_s1 && shut_count_q != '0;
-  assign cover_now[C_SHUT_IN_TRIG_HOLD] = !flush_s1 && slot_valid_s1 && !admit_s1
-      && !slot_trig_s1 && trig_hold_q != '0;
+  assign cover_now[C_SHUT_IN_TRIG_HOLD] = !flush_s1 && own_self_gate && !slot_trig_s1
+      && own_in_trig_hold;
+  // Outside a trigger's hold, so that only the within-T rule keeps the sample from counting.
+  assign cover_now[C_SHUT_HELD_IN_T] = !flush_s1 && slot_valid_s1 && !slot_trig_s1 && window_full
+      && !exceed && hold_q != '0 && !own_in_trig_hold && shut_count_q != '0;
 
   logic cover_on;
   assign cover_on = checks_on && rst_n;
@@ -301,12 +319,14 @@ module opah_baseline_gate_checker #(
   cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_RESTART]);
   c_shut_clear_admit :
   cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_CLEAR_ADMIT]);
-  c_shut_clear_trigger :
-  cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_CLEAR_TRIGGER]);
+  c_shut_trigger_holds :
+  cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_TRIGGER_HOLDS]);
   c_shut_gap :
   cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_GAP]);
   c_shut_in_trig_hold :
   cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_IN_TRIG_HOLD]);
+  c_shut_held_in_t :
+  cover property (@(posedge clk) disable iff (!cover_on) cover_now[C_SHUT_HELD_IN_T]);
 
   final begin
     cover_point_e point;

@@ -43,10 +43,11 @@ module opah_baseline_window_checker #(
   always @(posedge clk) if (!rst_n) reset_edges_seen <= {reset_edges_seen[0], 1'b1};
   assign checks_on = reset_edges_seen[1];
 
-  // The shadow: K admissions since the restart, the ring of their samples, the running sum.
+  // The checker's own window (K since the restart, its ring, its running sum), apart from the
+  // unit's RAM and pointers so that it shares none of their faults.
   longint unsigned              admitted_q;
   longint                       sum_q;
-  logic signed     [DATA_W-1:0] ring_words      [RING];
+  logic signed     [DATA_W-1:0] ring_words_q    [RING];
   logic                         admitted_prev_q;
 
   // Ring position of an admission index (any sign of offset already folded in).
@@ -66,7 +67,7 @@ module opah_baseline_window_checker #(
   assign admission = admit_s2 && !restart;
   assign window_size = 1 << avg_log2;
   assign admission_index = admitted_q;
-  assign leaving = admitted_q >= longint'(window_size) ? longint'(ring_words[ring_at(
+  assign leaving = admitted_q >= longint'(window_size) ? longint'(ring_words_q[ring_at(
       admitted_q-longint'(window_size)
   )]) : 0;
   assign expect_baseline = sum_q <<< (A - int'(avg_log2));
@@ -76,7 +77,7 @@ module opah_baseline_window_checker #(
     if (RING <= PLAIN_SUM_RING) begin
       for (int back = 1; back <= RING; back++) begin
         if (back <= int'(window_size) && longint'(back) <= longint'(admitted_q)) begin
-          plain_sum += longint'(ring_words[ring_at(admitted_q-longint'(back))]);
+          plain_sum += longint'(ring_words_q[ring_at(admitted_q-longint'(back))]);
         end
       end
     end
@@ -84,7 +85,7 @@ module opah_baseline_window_checker #(
 
   // The ring needs no reset: a word is used only once written since the restart.
   always_ff @(posedge clk) begin
-    if (rst_n && admission) ring_words[ring_at(admission_index)] <= data_s2;
+    if (rst_n && admission) ring_words_q[ring_at(admission_index)] <= data_s2;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,13 +135,14 @@ module opah_baseline_window_checker #(
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n) int'(avg_log2) <= A)
   else $error("window: N = %0d above AVG_LOG2_MAX = %0d", avg_log2, A);
 
-  // Writes: exactly the odd admissions, word {x_k, x_k-1} at (k mod 2^A) >> 1.
+  // Write combining halves the RAM writes: exactly the odd admissions write, word {x_k, x_k-1} at
+  // (k mod 2^A) >> 1.
   logic                  expect_write;
   logic [RAM_ADDR_W-1:0] expect_wr_addr;
   logic [ RAM_WIDTH-1:0] expect_wr_data;
   assign expect_write   = admission && admission_index[0];
   assign expect_wr_addr = RAM_ADDR_W'(ring_at(admission_index) >> 1);
-  assign expect_wr_data = {data_s2, ring_words[ring_at(admission_index+longint'(RING)-1)]};
+  assign expect_wr_data = {data_s2, ring_words_q[ring_at(admission_index+longint'(RING)-1)]};
 
   a_write_odd :
   assert property (@(posedge clk) disable iff (!checks_on || !rst_n) ram_wr_en == expect_write)
@@ -165,7 +167,8 @@ module opah_baseline_window_checker #(
         expect_wr_addr
     );
 
-  // Reads: exactly the even admissions of the read-ahead, at the word of k + 2 - 2^N.
+  // The macro's read data lands late, so the leaving pair is read two admissions ahead: exactly
+  // the even admissions of the read-ahead read, at the word of k + 2 - 2^N.
   logic                  expect_read;
   logic [RAM_ADDR_W-1:0] expect_rd_addr;
   assign expect_read = admission && !admission_index[0] && int'(avg_log2) >= 2
