@@ -1,6 +1,6 @@
-// shut_bound_harness: formal harness on opah_baseline_gate, the shut limit. From the gate's inputs
-// and outputs alone it counts the valid s1 slots refused in a row outside a trigger's hold (its own
-// trigger-hold count from the slots' triggers and H): the count never exceeds SHUT_LIMIT, the
+// shut_bound_harness: formal harness on opah_baseline_gate, the shut limit. From the gate's ports
+// alone it counts the self-gating s1 slots (its own exact comparison) outside a trigger's hold (its
+// own trigger-hold count) since the last admission: the count never exceeds SHUT_LIMIT, the
 // restart comes exactly at the SHUT_LIMIT-th, and after a restart the next sample is admitted
 // unless it has a trigger or a flush acts.
 module shut_bound_harness #(
@@ -23,10 +23,11 @@ module shut_bound_harness #(
     input logic signed [   S_W-1:0] window_gate_baseline
 );
 
-  // The row count saturates one above the limit, so a design that overshoots is seen to.
-  localparam int ROW_W = opah_baseline_pkg::value_w(SHUT_LIMIT + 1);
-  localparam logic [ROW_W-1:0] ROW_LIMIT = ROW_W'(SHUT_LIMIT);
-  localparam logic [ROW_W-1:0] ROW_SATURATE = ROW_W'(SHUT_LIMIT + 1);
+  // The count saturates one above the limit, so a design that overshoots is seen to.
+  localparam int COUNT_W = opah_baseline_pkg::value_w(SHUT_LIMIT + 1);
+  localparam logic [COUNT_W:0] COUNT_LIMIT = (COUNT_W + 1)'(SHUT_LIMIT);
+  localparam logic [COUNT_W-1:0] COUNT_LAST = COUNT_W'(SHUT_LIMIT - 1);
+  localparam logic [COUNT_W-1:0] COUNT_SATURATE = COUNT_W'(SHUT_LIMIT + 1);
 
   typedef struct packed {
     logic                     valid;
@@ -67,16 +68,11 @@ module shut_bound_harness #(
 
   // Harness state. Initial values hold in the first proof step only, which is forced into reset;
   // the gate's flops start unconstrained, so the base case shows that reset clears them.
-  logic             started_q = 1'b0;
-  logic [  H_W-1:0] trig_hold_q = '0;
-  logic [ROW_W-1:0] row_q = '0;
+  logic               started_q = 1'b0;
+  logic [    H_W-1:0] trig_hold_q = '0;
+  logic [COUNT_W-1:0] count_q = '0;
   // a restart, and since then only empty slots without a trigger and no flush
-  logic             after_restart_q = 1'b0;
-
-  logic             in_trig_hold;
-  logic             refused;
-  logic             counted;
-  logic             row_ends;
+  logic               after_restart_q = 1'b0;
 
   always_comb begin
     if (!started_q) begin
@@ -91,13 +87,37 @@ module shut_bound_harness #(
     end
   end
 
+  // The specification's comparison abs(x 2^A - b) > T 2^A in the harness's own 64-bit arithmetic,
+  // independent of the gate's narrower one and of its withdraw.
+  longint sample_scaled;
+  longint deviation;
+  longint deviation_abs;
+  longint threshold_scaled;
+  logic   self_gating;
+
+  always_comb begin
+    sample_scaled = longint'(slot_data) <<< AVG_LOG2_MAX;
+    deviation = sample_scaled - longint'(window_gate_baseline);
+    deviation_abs = (deviation < 0) ? -deviation : deviation;
+    threshold_scaled = longint'(settings_gate_threshold) <<< AVG_LOG2_MAX;
+  end
+  assign self_gating = slot_valid && window_gate_full && (deviation_abs > threshold_scaled);
+
   // A slot is in a trigger's hold when the harness's count of the clocks since the last trigger
   // (loaded with the trigger's H) is nonzero at the start of its clock.
+  logic             in_trig_hold;
+  logic             counted;
+  logic             admitted;
+  logic             count_clear;
+  logic [COUNT_W:0] count_with_slot;
+
   assign in_trig_hold = (trig_hold_q != '0);
-  assign refused = slot_valid && !gate_guard_admit_s1;
-  assign counted = refused && !slot_trig && !in_trig_hold && !input_all_flush_s1;
-  // A flush, a trigger (with or without a sample) or an admitted sample ends the row.
-  assign row_ends = input_all_flush_s1 || slot_trig || (slot_valid && gate_guard_admit_s1);
+  assign counted = self_gating && !slot_trig && !in_trig_hold && !input_all_flush_s1;
+  assign admitted = slot_valid && gate_guard_admit_s1;
+  // An admission (the gate's verdict), a flush or the restart clears the count; a trigger, a slot
+  // in a trigger's hold, an empty slot and a held sample within T leave it.
+  assign count_clear = input_all_flush_s1 || admitted || gate_window_restart_s1;
+  assign count_with_slot = (COUNT_W + 1)'(count_q) + (COUNT_W + 1)'(counted);
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
@@ -108,10 +128,10 @@ module shut_bound_harness #(
     end else if (in_trig_hold) begin
       trig_hold_q <= trig_hold_q - H_W'(1);
     end
-    if (!rst_n || row_ends) begin
-      row_q <= '0;
-    end else if (counted && row_q != ROW_SATURATE) begin
-      row_q <= row_q + ROW_W'(1);
+    if (!rst_n || count_clear) begin
+      count_q <= '0;
+    end else if (counted && count_q != COUNT_SATURATE) begin
+      count_q <= count_q + COUNT_W'(1);
     end
     if (!rst_n || input_all_flush_s1 || slot_valid || slot_trig) begin
       after_restart_q <= 1'b0;
@@ -124,50 +144,72 @@ module shut_bound_harness #(
 
   always_comb begin
     if (rst_n) begin
-      a_row_bound : assert (row_q <= ROW_LIMIT);
-      a_restart_exact : assert (gate_window_restart_s1 == (counted && row_q == ROW_LIMIT - 1'b1));
+      a_count_bound : assert (count_with_slot <= COUNT_LIMIT);
+      a_restart_exact : assert (gate_window_restart_s1 == (counted && count_q == COUNT_LAST));
       if (after_restart_q && slot_valid && !slot_trig && !input_all_flush_s1) begin
         a_admit_after_restart : assert (gate_guard_admit_s1);
       end
     end
   end
 
-  // Cover points (cover tasks): a restart by a self-gating sample and by a held one; a restart
-  // whose row has an empty slot inside; a restart after a trigger's hold of HOLD_MAX refused to its
-  // last clock (those refusals not counted); a flush at the limit (no restart); the admission
-  // after a restart.
-  logic gap_in_row_q = 1'b0;
-  logic trig_hold_max_q = 1'b0;
-  logic trig_hold_refused_q = 1'b0;
+  // Cover points (cover tasks), each a restart whose count spans: an empty slot; a held sample
+  // within T; a trigger with H = HOLD_MAX whose hold ends in a self-gating sample (not counted);
+  // two triggers with H >= 1, the second after the first one's hold (a trigger train). Also a flush
+  // at the limit (no restart) and the admission after a restart.
+  logic       gap_in_count_q = 1'b0;
+  logic       held_in_count_q = 1'b0;
+  logic       hold_max_q = 1'b0;
+  logic       hold_max_in_count_q = 1'b0;
+  logic [1:0] triggers_in_count_q = '0;
+  logic       held_within_t;
+
+  assign held_within_t = slot_valid && !self_gating && !slot_trig && !in_trig_hold &&
+      !gate_guard_admit_s1 && !input_all_flush_s1;
+
   always_ff @(posedge clk) begin
-    if (!rst_n || row_ends) begin
-      gap_in_row_q <= 1'b0;
-    end else if (!slot_valid && row_q != '0) begin
-      gap_in_row_q <= 1'b1;
+    if (!rst_n || count_clear) begin
+      gap_in_count_q <= 1'b0;
+      held_in_count_q <= 1'b0;
+      hold_max_in_count_q <= 1'b0;
+      triggers_in_count_q <= '0;
+    end else begin
+      if (!slot_valid && count_q != '0) begin
+        gap_in_count_q <= 1'b1;
+      end
+      if (held_within_t && count_q != '0) begin
+        held_in_count_q <= 1'b1;
+      end
+      // the last clock of a hold of HOLD_MAX from a trigger that paused a nonzero count
+      if (hold_max_q && trig_hold_q == H_W'(1) && self_gating && !slot_trig) begin
+        hold_max_in_count_q <= 1'b1;
+      end
+      // a trigger that pauses a nonzero count, the second one after the first one's hold ended
+      if (slot_trig && count_q != '0 && settings_gate_hold != '0 &&
+          (triggers_in_count_q == 2'd0 || (triggers_in_count_q == 2'd1 && !in_trig_hold))) begin
+        triggers_in_count_q <= triggers_in_count_q + 2'd1;
+      end
     end
-    // the last trigger loaded HOLD_MAX, and a sample was refused in the last clock of its hold
-    if (!rst_n || input_all_flush_s1) begin
-      trig_hold_max_q <= 1'b0;
+    if (!rst_n || count_clear) begin
+      hold_max_q <= 1'b0;
     end else if (slot_trig) begin
-      trig_hold_max_q <= (int'(settings_gate_hold) == HOLD_MAX);
-    end
-    if (!rst_n || input_all_flush_s1 || slot_trig) begin
-      trig_hold_refused_q <= 1'b0;
-    end else if (refused && trig_hold_max_q && trig_hold_q == H_W'(1)) begin
-      trig_hold_refused_q <= 1'b1;
+      hold_max_q <= (int'(settings_gate_hold) == HOLD_MAX) && (count_q != '0);
     end
   end
+
   always_comb begin
     if (started_q && rst_n) begin
-      c_restart_self_gated : cover (gate_window_restart_s1 && gate_guard_withdraw_s1);
-      c_restart_held : cover (gate_window_restart_s1 && !gate_guard_withdraw_s1);
-      c_restart_with_gap : cover (gate_window_restart_s1 && gap_in_row_q);
-      c_restart_after_trig_hold : cover (gate_window_restart_s1 && trig_hold_refused_q);
+      c_restart_with_gap : cover (gate_window_restart_s1 && gap_in_count_q);
+      c_restart_with_held_in_t : cover (gate_window_restart_s1 && held_in_count_q);
+      c_restart_across_trig_hold : cover (gate_window_restart_s1 && hold_max_in_count_q);
+      c_restart_across_train : cover (gate_window_restart_s1 && triggers_in_count_q == 2'd2);
       c_flush_at_limit :
-      cover (input_all_flush_s1 && slot_valid && !gate_guard_admit_s1 && !slot_trig &&
-             !in_trig_hold && row_q == ROW_LIMIT - 1'b1);
+      cover (input_all_flush_s1 && self_gating && !slot_trig && !in_trig_hold &&
+             count_q == COUNT_LAST);
       c_admit_after_restart : cover (after_restart_q && gate_guard_admit_s1);
     end
   end
+
+  logic unused_outputs;
+  assign unused_outputs = gate_guard_withdraw_s1;
 
 endmodule
