@@ -2,8 +2,9 @@
 in_trig comes soon after the rise starts; while its trigger's hold of H = HOLD_MAX runs, nothing
 is admitted and the baseline moves by more than T, so every sample after the hold self-gates
 against the estimate from before the pulse until the shut limit restarts the window; the window
-then fills from the rising baseline, and every sample from the Shut limit's bound (counted from
-the first sample after the trigger's hold) on must be restored within T of zero."""
+then fills from the rising baseline, and every sample from the Shut limit's bound on (counted
+by its rules: the pulse's leading edge before the trigger counts, the trigger's hold does not)
+must be restored within T of zero."""
 
 import numpy as np
 
@@ -45,37 +46,35 @@ def build(rec, params):
     values = rec.clip(signal)
     if triggers != [pulse_at + (3 if default else 2)]:
         raise ValueError(f"in_trig on samples {triggers}")
-    # Before the pulse no sample self-gates, so all are admitted. The pulse's second sample, the
-    # first of its leading edge above the baseline, self-gates and withdraws the G before it: the
-    # estimate is the mean of the samples up to pulse_at - G, and stays so, as the trigger holds
-    # the H samples after it (in the trigger's hold: not counted) and every sample after that
-    # hold lies more than T from that mean up to the restart. The first of those is the first
-    # refused of the run that reaches the shut limit. After the restart the window fills from the
-    # rising baseline, and the window's lag stays within T: no further self-gating.
-    for cycle in range(pulse_at):
+    # Before the pulse no sample self-gates, so all are admitted, the pulse's first sample (at
+    # the baseline) too, which clears the shut count. The pulse's leading edge before its
+    # trigger lies far above the estimate: its first sample self-gates against the mean of the
+    # samples up to pulse_at - 1 - G and withdraws the G before it, so every later sample meets
+    # the mean of those up to pulse_at - G until the restart. The leading edge counts; the
+    # trigger's sample and the H after it (in its hold) do not; every sample after that hold lies
+    # more than T from both means (the baseline moved) and counts, up to the SHUT_LIMIT-th, which
+    # restarts the window (Recipe.recovery asserts each of them against the two means). After the
+    # restart the window fills from the rising baseline, and the window's lag stays within T: no
+    # further self-gating.
+    for cycle in range(pulse_at + 1):
         mean = gate_mean(values, cycle, 0, width, guard)
         if mean is not None and abs(values[cycle] - mean) > threshold:
-            raise ValueError(f"sample {cycle} before the pulse self-gates")
-    if values[pulse_at + 1] - gate_mean(values, pulse_at + 1, 0, width, guard) <= threshold:
-        raise ValueError("the pulse's leading edge does not self-gate")
+            raise ValueError(f"sample {cycle} before the leading edge self-gates")
+    early = gate_mean(values, pulse_at + 1, 0, width, guard)
     held = float(np.mean(values[pulse_at - guard - width + 1:pulse_at - guard + 1]))
-    first_refused = triggers[0] + hold + 1
-    restart = first_refused + p.shut_limit
-    if min(abs(value - held) for value in values[first_refused:restart]) <= threshold:
-        raise ValueError("a sample between the trigger's hold and the restart within T")
-    for cycle in range(restart, length):
-        mean = gate_mean(values, cycle, restart, width, guard)
-        if mean is not None and abs(values[cycle] - mean) > threshold:
-            raise ValueError(f"sample {cycle} after the restart self-gates")
     if base[-1] + 4 * sigma > p.data_max:
         raise ValueError("the baseline leaves the sample range")
     cycles = rec.play(values, trig=triggers)
-    rec.notes["pulse"] = cycles[pulse_at]
-    rec.recovery(cycles[first_refused], threshold)
     rec.idle(p.pre_guard_max + 4)
+    rec.recovery(cycles[pulse_at + 1], (min(early, held), max(early, held)), threshold)
+    restart = rec.recover["restart"] - cycles[0]
+    for cycle in range(restart + 1, length):
+        mean = gate_mean(values, cycle, restart + 1, width, guard)
+        if mean is not None and abs(values[cycle] - mean) > threshold:
+            raise ValueError(f"sample {cycle} after the restart self-gates")
 
 
 def check(rec, params, summary, record):
-    rec.check_recovery(summary, record, rec.notes["pulse"], 3000 if params.data_w > 8 else 300)
+    rec.check_recovery(summary, record, 3000 if params.data_w > 8 else 300)
     if summary["triggers"] != 1 or summary["self_gates"] < params.shut_limit:
         raise ValueError(f"one trigger and the self-gating of the shut run expected: {summary}")

@@ -1,9 +1,9 @@
 """Case shut_step: a baseline step of four times gate_threshold with no trigger (a DC shift, as
 after a preamplifier reset). Every sample after the step self-gates against the estimate of the
 samples before it and restarts the hold, so nothing is admitted and the estimate cannot move
-until the shut limit restarts the window, SHUT_LIMIT samples after the step; the window then
-fills from the new level, and every sample from the Shut limit's bound on must be restored
-within T of zero."""
+until the shut limit restarts the window at the SHUT_LIMIT-th of them; the window then fills from
+the new level, and every sample from the Shut limit's bound on must be restored within T of
+zero."""
 
 NAME = "shut_step"
 SEED = 3116
@@ -21,22 +21,21 @@ def build(rec, params):
     low = rec.clip(rec.noise(before, sigma))
     high = rec.clip(4 * threshold + rec.noise(after, sigma))
     # The estimate before the step is a mean of samples before it, all admitted (their spread is
-    # within T, so none self-gates), and it stays so while nothing after the step is admitted:
-    # every sample after the step lies more than T above any such mean, so the first of them is
-    # the first refused and none is admitted until the restart. After it, the window holds
-    # samples of the new level only, whose spread is within T again: no further self-gating,
-    # and every restored sample within T of zero.
+    # within T, so none self-gates and the last of them clears the shut count), and it stays so
+    # while nothing after the step is admitted: every sample after the step lies more than T
+    # above any such mean, so each self-gates and counts until the restart. After it, the window
+    # holds samples of the new level only, whose spread is within T again: no further
+    # self-gating, and every restored sample within T of zero.
     if max(low) - min(low) > threshold or max(high) - min(high) > threshold:
         raise ValueError("the noise spreads wider than T on one side of the step")
     if min(high) - max(low) <= threshold:
         raise ValueError("a sample after the step within T of the estimate before it")
     cycles = rec.play(low + high)
-    rec.notes["step"] = cycles[before]
-    rec.recovery(cycles[before], threshold)
     rec.idle(p.pre_guard_max + 4)
+    rec.recovery(cycles[before], (min(low), max(low)), threshold)
 
 
 def check(rec, params, summary, record):
-    rec.check_recovery(summary, record, rec.notes["step"], 1000)
+    rec.check_recovery(summary, record, 1000)
     if summary["self_gates"] != params.shut_limit or summary["triggers"] != 0:
         raise ValueError(f"{summary['self_gates']} self-gating samples, SHUT_LIMIT expected")

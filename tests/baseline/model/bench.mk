@@ -8,12 +8,13 @@ BASELINE_MODEL_PYTHON := PYTHONDONTWRITEBYTECODE=1 $(PYTHON)
 # Every case is written at both parameter sets; the top bench plays both builds.
 BASELINE_VECTOR_CASES := const_noise drift_ramp drift_sine pulses_trig pulses_selfgate withdraw \
   n_zero n_max full_scale valid_gaps flush_mid reset_mid reset_pulse settings status_race random \
-  shut_step shut_drift
+  shut_step shut_drift shut_triggers
 # The drift cases, which write a .ref file and the largest deviation from the true baseline.
 BASELINE_DRIFT_CASES := drift_ramp drift_sine
 # The shut cases, whose summary gives the pins cycle of the Shut limit's bound (recover_from) and
-# the band every sample from it on must be restored within; every other case gives none.
-BASELINE_SHUT_CASES := shut_step shut_drift
+# the band every sample from it on outside the trigger spans must be restored within; every other
+# case gives none.
+BASELINE_SHUT_CASES := shut_step shut_drift shut_triggers
 BASELINE_VECTORS_DIR := $(BUILD)/baseline/vectors
 BASELINE_VECTORS_REDUCED_DIR := $(BUILD)/baseline/vectors_reduced
 

@@ -1,7 +1,8 @@
 """opah_baseline top-level vector generator: plays each case of tests/baseline/cases through the
 cycle model, checks it against the sample-level reading in check_model.py, and writes
 <case>.vec, <case>.sum and, for the drift cases, <case>.ref into the given folder. The shut
-cases also set the pins cycle from which the Shut limit's bound requires every sample restored.
+cases also set the pins cycle from which the Shut limit's bound, counted by its rules from the
+case's own inputs, requires every sample outside the trigger spans restored.
 
 usage: gen_vectors.py OUTDIR [--reduced] [--cases NAME ...] [--generics "DATA_W=8 ..."]
 """
@@ -22,7 +23,7 @@ import opah_baseline_model as om  # noqa: E402
 
 CASES = ("const_noise", "drift_ramp", "drift_sine", "pulses_trig", "pulses_selfgate", "withdraw",
          "n_zero", "n_max", "full_scale", "valid_gaps", "flush_mid", "reset_mid", "reset_pulse",
-         "settings", "status_race", "random", "shut_step", "shut_drift")
+         "settings", "status_race", "random", "shut_step", "shut_drift", "shut_triggers")
 
 
 class CaseError(Exception):
@@ -126,38 +127,103 @@ class Recipe:
                 self.cycle(in_valid=1, in_data=int(value), in_trig=int(offset in trig), **pins)
         return cycles
 
-    def recovery(self, first_refused, band):
-        """The Shut limit's bound for a case whose channel is quiet (a sample every clock, no
-        trigger) from the first refused sample on, on the pins in cycle `first_refused`: every
-        sample from first_refused + SHUT_LIMIT + 2^N on must be restored within `band` LSB of
-        zero. Counted from the case's own inputs and the working N, never from the model."""
-        restored_from = first_refused + self.params.shut_limit + (1 << self.working["N"])
-        self.recover = {"first_refused": first_refused, "from": restored_from, "band": int(band)}
+    def trigger_spans(self):
+        """The pins cycles of the triggers in force since the last reset or capture, each with
+        the working G and H: [(t, G, H)]."""
+        spans = []
+        for cycle, (line, _, _) in enumerate(self.rows):
+            if not line["rst_n"] or line["flush"]:
+                spans = []
+            elif line["in_trig"]:
+                spans.append(cycle)
+        guard, hold = self.working["G"], self.working["H"]
+        return [(cycle, guard, hold) for cycle in spans]
+
+    def recovery(self, first, estimate, band):
+        """The Shut limit's bound, counted from the case's own inputs and never from the model.
+        `first` is the pins cycle of the first sample after the last admission (the shut counter
+        is 0 there) and `estimate` (low, high) the case's own bound on the baseline of the full
+        window that every later sample is compared with until the restart. Counted samples:
+        valid, no trigger, outside every trigger's hold (t+1 .. t+H), each of which must lie
+        more than T beyond the whole bound, so that it self-gates and nothing between them is
+        admitted (a trigger's own sample is withdrawn, one in its hold is held). The
+        SHUT_LIMIT-th restarts the window; the 2^N valid samples after it outside every span
+        t - G .. t + H fill it (none self-gates while it fills); every sample from the pins
+        cycle after the last of them on must be restored within `band` LSB of zero, outside the
+        trigger spans. Call it once the case's samples are played (the triggers after the
+        restart count for the fill); the bound is checked again at the end (no reset or flush
+        from `first` on)."""
+        working = self.working
+        threshold = working["T"]
+        low, high = estimate
+        spans = self.trigger_spans()
+        counted = []
+        restart = None
+        for cycle in range(first, len(self.rows)):
+            line = self.rows[cycle][0]
+            if not line["rst_n"] or line["flush"]:
+                raise CaseError(f"a reset or flush in pins cycle {cycle}, inside the shut")
+            if not line["in_valid"] or line["in_trig"] \
+                    or any(t < cycle <= t + hold for t, _, hold in spans):
+                continue
+            x = om.to_signed(line["in_data"], self.params.data_w)
+            if not (x - high > threshold or low - x > threshold):
+                raise CaseError(f"the sample of pins cycle {cycle} ({x}) is not more than T = "
+                                f"{threshold} from the estimate's bound {low}..{high}")
+            counted.append(cycle)
+            if len(counted) == self.params.shut_limit:
+                restart = cycle
+                break
+        if restart is None:
+            raise CaseError(f"{len(counted)} counted samples from pins cycle {first}, the shut "
+                            f"limit is {self.params.shut_limit}")
+        fill = [cycle for cycle in range(restart + 1, len(self.rows))
+                if self.rows[cycle][0]["in_valid"]
+                and not any(t - guard <= cycle <= t + hold for t, guard, hold in spans)]
+        width = 1 << working["N"]
+        if len(fill) < width:
+            raise CaseError(f"{len(fill)} admissible samples after the restart of pins cycle "
+                            f"{restart}, the window takes {width}")
+        restored_from = fill[width - 1] + 1
+        self.recover = {"first": first, "restart": restart, "admitted": fill[0],
+                        "from": restored_from, "band": int(band), "spans": spans}
         return restored_from
 
-    def check_recovery(self, summary, record, since, least):
-        """A shut case's record as the Shut limit says, from the model's own run: no admission
-        from pins cycle `since` (the step or the pulse) until the restart SHUT_LIMIT samples after
-        the first refused one, the window full from recover_from on exactly, and at least `least`
-        samples from there on, each restored within the band."""
+    def check_recovery(self, summary, record, least):
+        """A shut case's record as the Shut limit says, from the model's run: the model's
+        restart exactly at the counted SHUT_LIMIT-th sample, and none after it; no admission from
+        the first counted sample until the first admissible one after the restart; the window
+        full from recover_from on exactly; and at least `least` samples from there on outside
+        the trigger spans, each restored within the band."""
         recover = summary["recover_from"]
         band = summary["recover_band"]
-        restart = self.recover["first_refused"] + self.params.shut_limit
+        first, restart = self.recover["first"], self.recover["restart"]
+        restarts = [cycle for cycle, (_, _, events) in enumerate(self.rows)
+                    if events["shut_restart"]]
+        # The gate restarts in the s1 clock of its slot, the cycle after the slot's pins.
+        model_restarts = [cycle - 1 for cycle in restarts if cycle - 1 >= first]
+        if model_restarts != [restart]:
+            raise ValueError(f"the model restarts at pins cycles {model_restarts[:5]} from "
+                             f"{first}, the rules give {restart} alone")
         samples = {sample["cycle"]: sample for sample in record["samples"]}
         admitted = [cycle for cycle, sample in samples.items()
-                    if cycle >= since and sample["admit"]]
-        if not admitted or min(admitted) != restart:
-            first = min(admitted) if admitted else "none"
-            raise ValueError(f"first admission from pins cycle {since} at {first}, the restart "
-                             f"gives {restart}")
-        if samples[recover - 1]["full"] or not samples[recover]["full"]:
+                    if cycle >= first and sample["admit"]]
+        if not admitted or min(admitted) != self.recover["admitted"]:
+            got = min(admitted) if admitted else "none"
+            raise ValueError(f"first admission from pins cycle {first} at {got}, the restart "
+                             f"gives {self.recover['admitted']}")
+        before = [samples[cycle] for cycle in sorted(samples) if cycle < recover]
+        after = [samples[cycle] for cycle in sorted(samples) if cycle >= recover]
+        if not before or not after or before[-1]["full"] or not after[0]["full"]:
             raise ValueError(f"the window is not full from pins cycle {recover} on exactly")
-        late = [sample for cycle, sample in samples.items() if cycle >= recover]
+        spans = self.trigger_spans()
+        late = [sample for sample in after if not any(t - guard <= sample["cycle"] <= t + hold
+                                                      for t, guard, hold in spans)]
         missed = [sample["cycle"] for sample in late if sample["fate"] != "out"
                   or not sample["full"] or abs(sample["out"]) > band]
         if len(late) < least or missed:
-            raise ValueError(f"{len(late)} samples from pins cycle {recover}, not restored within "
-                             f"{band}: {missed[:5]}")
+            raise ValueError(f"{len(late)} samples from pins cycle {recover} outside the trigger "
+                             f"spans, not restored within {band}: {missed[:5]}")
 
     # --- signals ---------------------------------------------------------------------------
 
@@ -230,17 +296,20 @@ def pulse_cycles(lines):
     return ",".join(str(cycle) for cycle in pulses) if pulses else "none"
 
 
-def quiet_from(lines, recover):
-    """The bound holds only on a quiet channel: from the first refused sample to the end no
-    reset, flush or trigger, and a sample every clock up to the bound's cycle."""
-    first, last = recover["first_refused"], recover["from"]
+def quiet_from(rec):
+    """The bound holds only as it was counted: from its first counted sample to the end no reset
+    or flush, the case ends after the bound's cycle, and no trigger came after it was counted."""
+    lines = [line for line, _, _ in rec.rows]
+    recover = rec.recover
+    first, last = recover["first"], recover["from"]
     if last >= len(lines):
         raise CaseError(f"the case ends in cycle {len(lines) - 1}, before its bound {last}")
     for cycle in range(first, len(lines)):
-        line = lines[cycle]
-        if not line["rst_n"] or line["flush"] or line["in_trig"] \
-                or (cycle <= last and not line["in_valid"]):
-            raise CaseError(f"cycle {cycle} is not quiet, yet the bound counts from cycle {first}")
+        if not lines[cycle]["rst_n"] or lines[cycle]["flush"]:
+            raise CaseError(f"a reset or flush in cycle {cycle}, yet the bound counts from cycle "
+                            f"{first}")
+    if rec.trigger_spans() != recover["spans"]:
+        raise CaseError("a trigger after the bound was counted")
 
 
 def summarize(params, rec, record):
@@ -325,7 +394,7 @@ def summarize(params, rec, record):
         summary["max_baseline_dev"] = "none"
         summary["dev_samples"] = 0
     if rec.recover is not None:
-        quiet_from(lines, rec.recover)
+        quiet_from(rec)
         summary["recover_from"] = rec.recover["from"]
         summary["recover_band"] = rec.recover["band"]
     else:

@@ -3,8 +3,8 @@
 # the reduced set (flops), every checker bound; every output every cycle against the model. The
 # PASS line gives, from the pins: outputs per registered sample, latency beyond G (the spec's 3),
 # the drift cases' deviation from the true baseline beside the model's, the shut cases' recovery
-# (every output from the Shut limit's bound on restored within the band, a miss fails the case);
-# every cover point hit.
+# (every output from the Shut limit's bound on restored within the band, outside the withdrawn and
+# held span t - G .. t + H of every trigger t; a miss fails the case); every cover point hit.
 BASELINE_TOP_BUILD ?= $(BUILD)/baseline-top
 BASELINE_TOP_TB_DIR := tests/baseline/top
 # The RTL folder compiled; a copy with a planted fault can be put in its place (with its own
@@ -89,13 +89,15 @@ cat $(1)/*.log | awk '/^FIGURES / { \
 endef
 
 # The shut cases' recoveries of one set, "<case> bound <cycle>, restored within the band from
-# <cycle>, largest abs(out_data) <LSB>", from $(1) run folder.
+# <cycle>, largest abs(out_data) <LSB>, <count> outputs in trigger spans left out", from $(1) run
+# folder.
 define baseline_top_recoveries
 cat $(1)/*.log | awk '/^FIGURES / { \
     for (i = 2; i <= NF; i++) { split($$i, kv, "="); f[kv[1]] = kv[2] } \
     if (f["recover_from"] != "none") printf "%s%s bound %s, restored within the band from %s," \
-      " largest abs(out_data) %s", (n++ ? "; " : ""), f["case"], f["recover_from"], \
-      f["settled"], f["largest"] } END { if (!n) printf "none" }'
+      " largest abs(out_data) %s, %s outputs in trigger spans left out", (n++ ? "; " : ""), \
+      f["case"], f["recover_from"], f["settled"], f["largest"], f["excluded"] } \
+  END { if (!n) printf "none" }'
 endef
 
 # The shut cases that passed without a recovery figure in $(1) run folder (a failed one has
@@ -172,7 +174,8 @@ test-baseline-top: $(BASELINE_TOP_BIN) $(BASELINE_TOP_BIN_REDUCED) \
 	  "$(BASELINE_TOP_LATENCY_EXTRA); largest abs(baseline_value - true baseline) in LSB" \
 	  "over the restored samples, default: $$($(call baseline_top_deviations,$(BASELINE_TOP_BUILD)/runs));" \
 	  "reduced: $$($(call baseline_top_deviations,$(BASELINE_TOP_BUILD)/runs-reduced));" \
-	  "recovery after a shut, every output from the Shut limit's bound on restored within" \
-	  "the band, default: $$($(call baseline_top_recoveries,$(BASELINE_TOP_BUILD)/runs));" \
+	  "recovery after a shut, every output from the Shut limit's bound on outside the trigger" \
+	  "spans restored within the band, default:" \
+	  "$$($(call baseline_top_recoveries,$(BASELINE_TOP_BUILD)/runs));" \
 	  "reduced: $$($(call baseline_top_recoveries,$(BASELINE_TOP_BUILD)/runs-reduced));" \
 	  "cover points hit $$(cat $(BASELINE_TOP_BUILD)/cover.txt)"

@@ -108,6 +108,8 @@ module tb_opah_baseline #(
     string recovery_text;
     string settled_text;
     string largest_text;
+    string excluded_text;
+    string bound_text;
     int ref_probe;
     real model_deviation;
     real deviation;
@@ -115,6 +117,7 @@ module tb_opah_baseline #(
     string guard_text;
     string deviation_text;
     string summary;
+    string figures;
     params_t params;
     vector_file vectors;
     reference_file ref_lines;
@@ -223,15 +226,20 @@ module tb_opah_baseline #(
     recovery_text = "none";
     settled_text = "none";
     largest_text = "none";
+    excluded_text = "none";
     if (has_recovery) begin
       settled_text = meter.recovery_settled < 0 ? "none" : $sformatf("%0d", meter.recovery_settled);
       recovery_text = meter.recovery_settled < 0 ? "the last output not restored within the band" :
-          {"every output restored within the band from pins cycle ", settled_text, " on"};
+          {"every output outside the trigger spans restored within the band from pins cycle ",
+           settled_text, " on"};
       recovery_text = $sformatf(
-          "from pins cycle %0d (the Shut limit's bound), band %0d LSB: %0d output samples, %0d %s",
+          "from pins cycle %0d (the Shut limit's bound), band %0d LSB: %0d samples %s, %0d %s",
           recover_from,
           recover_band,
           meter.recovery_count,
+          $sformatf(
+              "outside the trigger spans (%0d in them left out)", meter.recovery_excluded
+          ),
           meter.recovery_restored,
           $sformatf(
               "restored, %0d within the band, %0d admitted, largest abs(out_data) %0d LSB; %s",
@@ -242,9 +250,12 @@ module tb_opah_baseline #(
           )
       );
       largest_text = $sformatf("%0d", meter.recovery_largest);
+      excluded_text = $sformatf("%0d", meter.recovery_excluded);
       $display("RECOVERY baseline-top/%s: %s", case_name, recovery_text);
       if (meter.recovery_count == 0) begin
-        $display("FAIL baseline-top/%s: recovery: no output sample from the bound on", case_name);
+        $display(
+            "FAIL baseline-top/%s: recovery: no output sample from the bound on outside the %s",
+            case_name, "trigger spans");
         failed = 1'b1;
       end else if (!meter.recovered()) begin
         $display(
@@ -252,9 +263,10 @@ module tb_opah_baseline #(
             case_name, meter.recovery_count - meter.recovery_restored, meter.recovery_count,
             recover_from,
             $sformatf(
-                "not restored, %0d beyond %0d LSB (the first miss of pins cycle %0d), %0d admitted",
+                "outside the trigger spans not restored, %0d beyond %0d LSB (the first miss of %s",
                 meter.recovery_count - meter.recovery_within, recover_band,
-                meter.recovery_first_miss, meter.recovery_admitted));
+                $sformatf("pins cycle %0d), %0d admitted", meter.recovery_first_miss,
+                          meter.recovery_admitted)));
         failed = 1'b1;
       end
     end
@@ -389,17 +401,43 @@ module tb_opah_baseline #(
       };
     end
     $display("PASS baseline-top/%s: %s", case_name, summary);
-    $display("FIGURES case=%s cycles=%0d taken=%0d outputs=%0d dropped=%0d cut=%0d run=%0d %s",
-             case_name, board.checked_cycles, meter.taken, meter.outputs, meter.dropped, meter.cut,
-             meter.run_longest,
-             $sformatf(
-                 "latency_count=%0d extra_min=%0d extra_max=%0d guard_min=%0d guard_max=%0d %s",
-                 meter.latency_count, meter.extra_min, meter.extra_max, meter.guard_min,
-                 meter.guard_max, $sformatf("deviation=%s model_deviation=%s %s", deviation_text,
-                                            model.text("max_baseline_dev"),
-                                            $sformatf("recover_from=%s settled=%s largest=%s",
-                                                      model.text("recover_from"), settled_text,
-                                                      largest_text))));
+    bound_text = model.text("recover_from");
+    figures = $sformatf(
+        "case=%s cycles=%0d taken=%0d outputs=%0d dropped=%0d cut=%0d run=%0d",
+        case_name,
+        board.checked_cycles,
+        meter.taken,
+        meter.outputs,
+        meter.dropped,
+        meter.cut,
+        meter.run_longest
+    );
+    figures = {
+      figures,
+      $sformatf(
+          " latency_count=%0d extra_min=%0d extra_max=%0d guard_min=%0d guard_max=%0d",
+          meter.latency_count,
+          meter.extra_min,
+          meter.extra_max,
+          meter.guard_min,
+          meter.guard_max
+      )
+    };
+    figures = {
+      figures,
+      $sformatf(" deviation=%s model_deviation=%s", deviation_text, model.text("max_baseline_dev"))
+    };
+    figures = {
+      figures,
+      $sformatf(
+          " recover_from=%s settled=%s largest=%s excluded=%s",
+          bound_text,
+          settled_text,
+          largest_text,
+          excluded_text
+      )
+    };
+    $display("FIGURES %s", figures);
     $finish;
   end
 

@@ -416,7 +416,8 @@ package tb_opah_baseline_pkg;
   // full from the admitted outputs, emptied by a capture or the shut limit's restart), the gate
   // (withdraw, hold, trigger hold and shut counter), the sticky flags, in the drift cases the
   // deviation of baseline_value from the true baseline and, in the shut cases, the recovery: every
-  // output sample from the bound's pins cycle on restored within the band.
+  // output sample from the bound's pins cycle on restored within the band, except those in the
+  // withdrawn and held span t - G .. t + H of a trigger t on the pins.
   class target_meter;
     params_t           params;
     int unsigned       max_print;
@@ -456,9 +457,10 @@ package tb_opah_baseline_pkg;
     // The shut limit's restarts of the window, from the gate's rule on the pins.
     int unsigned       restarts;
     // Recovery: the output samples whose input was on the pins in cycle recover_from or later,
-    // those of them restored, within the band and admitted, the largest abs(out_data) among them
-    // and the first pins cycle of one that misses; over the whole case, the pins cycle from which
-    // every output is restored within the band (-1 while the last output misses).
+    // outside every trigger span, those of them restored, within the band and admitted, the
+    // largest abs(out_data) among them and the first pins cycle of one that misses, and the ones
+    // left out in a trigger span; over the whole case, outside the spans, the pins cycle from
+    // which every output is restored within the band (-1 while the last output misses).
     bit                has_recovery;
     int unsigned       recover_from;
     longint            recover_band;
@@ -466,6 +468,7 @@ package tb_opah_baseline_pkg;
     int unsigned       recovery_restored;
     int unsigned       recovery_within;
     int unsigned       recovery_admitted;
+    int unsigned       recovery_excluded;
     longint            recovery_largest;
     int                recovery_first_miss;
     int                recovery_settled;
@@ -494,6 +497,8 @@ package tb_opah_baseline_pkg;
     local int unsigned gate_shut;
     local bit          slot_held_log            [$];
     local bit          slot_restart_log         [$];
+    // The pins cycles of the registered triggers outside a flush, in order.
+    local int unsigned trigger_log              [$];
     local sample_t     in_flight                [$];
     local pin_vector_t previous;
     // The window as the admitted outputs give it, for the capture in force at the output pins.
@@ -545,6 +550,7 @@ package tb_opah_baseline_pkg;
       recovery_restored = 0;
       recovery_within = 0;
       recovery_admitted = 0;
+      recovery_excluded = 0;
       recovery_largest = 0;
       recovery_first_miss = -1;
       recovery_settled = -1;
@@ -572,8 +578,8 @@ package tb_opah_baseline_pkg;
       recover_band = band;
     endfunction
 
-    // Whether the recovery rule holds: at least one output sample from the bound on, every one
-    // restored and within the band, one at least admitted.
+    // Whether the recovery rule holds: at least one output sample from the bound on outside the
+    // trigger spans, every one restored and within the band, one at least admitted.
     function automatic bit recovered();
       return recovery_count != 0 && recovery_restored == recovery_count
           && recovery_within == recovery_count && recovery_admitted != 0;
@@ -764,7 +770,7 @@ package tb_opah_baseline_pkg;
           admit(sample.data);
         end
       end
-      if (has_recovery) note_recovery(cycle, sample.guard, pins);
+      if (has_recovery) note_recovery(cycle, sample, pins);
       if (has_reference) begin
         if (reference_used >= references.size()) begin
           error(cycle, "an output sample beyond the reference file's lines");
@@ -782,14 +788,35 @@ package tb_opah_baseline_pkg;
       end
     endfunction
 
+    // Whether the input of a pins cycle lies in the withdrawn and held span t - G .. t + H of a
+    // trigger t of its own capture (G and H as captured).
+    local function automatic bit in_trigger_span(int pins_cycle, int capture_index);
+      capture_t settings;
+      int       trigger_cycle;
+      settings = capture_list[capture_index];
+      for (int index = trigger_log.size() - 1; index >= 0; index--) begin
+        trigger_cycle = int'(trigger_log[index]);
+        if (trigger_cycle + int'(settings.hold) < pins_cycle) break;
+        if (slot_capture_log[trigger_cycle] == capture_index
+            && trigger_cycle - int'(settings.guard) <= pins_cycle) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     // One output sample against the recovery rule, its input's pins cycle counted back from the
-    // output by G + 3.
-    local function automatic void note_recovery(int unsigned cycle, int unsigned guard,
+    // output by G + 3; a sample in a trigger span is left out.
+    local function automatic void note_recovery(int unsigned cycle, sample_t sample,
                                                 pin_vector_t pins);
       int     pins_cycle;
       longint magnitude;
       bit     good;
-      pins_cycle = int'(cycle) - int'(guard) - LATENCY_EXTRA;
+      pins_cycle = int'(cycle) - int'(sample.guard) - LATENCY_EXTRA;
+      if (in_trigger_span(pins_cycle, int'(sample.capture))) begin
+        if (pins_cycle >= int'(recover_from)) recovery_excluded++;
+        return;
+      end
       magnitude = abs_long(to_signed(pins.out_data, params.data_w));
       good = pins.restored_ok[0] && magnitude <= recover_band;
       if (!good) recovery_settled = -1;
@@ -934,6 +961,7 @@ package tb_opah_baseline_pkg;
           if (pins.in_trig[0]) begin
             triggers++;
             if (!pins.in_valid[0]) gap_triggers++;
+            trigger_log.push_back(cycle);
           end
           if (pins.in_valid[0]) begin
             taken++;
@@ -950,17 +978,24 @@ package tb_opah_baseline_pkg;
       previous = pins;
     endfunction
 
-    // Whether the s1 slot of the pins of this cycle withdrew, in the given capture.
-    local function automatic bit withdraws(int unsigned pins_cycle, int capture_index);
+    // Whether the s1 slot of the pins of this cycle self-gated, in the given capture: a valid
+    // sample more than T from the baseline of its s1 clock with the window full.
+    local function automatic bit self_gates(int unsigned pins_cycle, int capture_index);
       longint distance;
       longint limit;
       if (slot_capture_log[pins_cycle] != capture_index) return 1'b0;
-      if (slot_trig_log[pins_cycle]) return 1'b1;
       if (!slot_valid_log[pins_cycle] || !gate_full_log[pins_cycle+1]) return 1'b0;
       distance = (slot_data_log[pins_cycle] <<< params.avg_log2_max)
           - gate_baseline_log[pins_cycle+1];
       limit = capture_list[capture_index].threshold <<< params.avg_log2_max;
       return distance > limit || -distance > limit;
+    endfunction
+
+    // Whether the s1 slot of the pins of this cycle withdrew, in the given capture: its trigger
+    // or self-gating.
+    local function automatic bit withdraws(int unsigned pins_cycle, int capture_index);
+      if (slot_capture_log[pins_cycle] != capture_index) return 1'b0;
+      return slot_trig_log[pins_cycle] || self_gates(pins_cycle, capture_index);
     endfunction
 
     // The window in this cycle's clock as the gate sees it: the admissions up to this cycle's
@@ -983,14 +1018,17 @@ package tb_opah_baseline_pkg;
     // The gate in the s1 clock of the slot of the pins of the cycle before (this cycle's clock),
     // from the counters at the start of the clock: the slot is held while the hold counter is
     // nonzero, in a trigger's hold while the trigger-hold counter is; the shut counter counts the
-    // valid samples refused in a row outside a trigger's hold, and the SHUT_LIMIT-th restarts the
-    // window and clears the hold. A reset, a flush slot and a slot not registered clear all three.
+    // self-gating samples without a trigger outside a trigger's hold, an admission clears it and
+    // every other slot (a trigger's, one in a trigger's hold, a held one within T, an empty one)
+    // leaves it, and the SHUT_LIMIT-th counted sample restarts the window and clears the hold. A
+    // reset, a flush slot and a slot not registered clear all three.
     local function automatic void gate_slot(int unsigned cycle, bit in_reset);
       int unsigned pins_cycle;
       int          capture_index;
       int unsigned hold;
       bit          trig;
       bit          valid;
+      bit          self_gate;
       bit          withdraw;
       bit          held;
       bit          in_trig_hold;
@@ -1008,12 +1046,13 @@ package tb_opah_baseline_pkg;
         hold = capture_list[capture_index].hold;
         trig = slot_trig_log[pins_cycle];
         valid = slot_valid_log[pins_cycle];
-        withdraw = withdraws(pins_cycle, capture_index);
+        self_gate = self_gates(pins_cycle, capture_index);
+        withdraw = trig || self_gate;
         held = gate_hold != 0;
         in_trig_hold = gate_trig_hold != 0;
-        if (trig || (valid && !withdraw && !held)) begin
+        if (valid && !withdraw && !held) begin
           gate_shut = 0;
-        end else if (valid && !in_trig_hold) begin
+        end else if (self_gate && !trig && !in_trig_hold) begin
           if (gate_shut == params.shut_limit - 1) begin
             gate_shut = 0;
             restart   = 1'b1;
