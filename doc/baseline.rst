@@ -379,15 +379,16 @@ any other (empty; a trigger's; in a trigger's hold;     holds
 held but within T of b)
 ======================================================= ===========================================
 
-Only an admission clears the count (so a stream in which every sample that enters the line
-admitted is withdrawn by a trigger within G clocks could keep it low: the estimate is then held
-by the triggers' own rule). A trigger pauses it for its hold and does not clear it, so a
-train of triggers cannot keep a moved baseline from being followed: the self-gating samples
-between the trigger holds add up until the limit. Samples inside a trigger's hold do not count,
-so a triggered pulse that falls within T of b before its hold ends adds nothing; a pulse without a
-trigger adds its samples beyond T (not the held ones after them). An empty slot holds the count,
-so a long ``in_valid`` gap changes nothing. Noise on a steady baseline adds its rare samples beyond
-T, and the next admission clears them.
+Only an admission clears the count (so a stream in which every sample that enters the line admitted
+is withdrawn by a trigger within G clocks could keep it low: the estimate is then held by the
+triggers' own rule). A trigger pauses it for its hold and does not clear it, so a train of triggers
+that leaves samples between its holds (triggers H + 2 or more clocks apart) cannot keep a moved
+baseline from being followed: the self-gating samples between the holds add up until the limit.
+Triggers closer than that hold the window shut, and the count, for as long as they come. Samples
+inside a trigger's hold do not count, so a triggered pulse that falls within T of b before its hold
+ends adds nothing; a pulse without a trigger adds its samples beyond T (not the held ones after
+them). An empty slot holds the count, so a long ``in_valid`` gap changes nothing. Noise on a steady
+baseline adds its rare samples beyond T, and the next admission clears them.
 
 **Restart.** The SHUT_LIMIT-th counted sample restarts the window at the edge that ends its s1
 clock, as a capture does (Window: K = 0, S = b = 0, not full), and clears the hold counter (the
@@ -810,8 +811,10 @@ test-baseline-gate       ``opah_baseline_gate``: withdraw by trigger with and wi
                          SHUT_LIMIT - 1 counted samples (no restart) and SHUT_LIMIT (restart,
                          hold cleared), with gaps, triggers and trigger holds inside (not
                          counted, not cleared), held samples within T mixed in (not counted),
-                         cleared by an admission, a trigger hold of H at its maximum; flush and
-                         reset mid-count; the trigger-hold counter
+                         cleared by an admission, a trigger hold of H at its maximum; trigger
+                         trains after a step spaced H + 1 (the count holds) and H + 2 up to
+                         SHUT_LIMIT + H (each restarts); flush and reset mid-count; the
+                         trigger-hold counter
 test-baseline-guard      ``opah_baseline_guard``: every G, withdraw of a full line, of a line
                          with gaps, in consecutive clocks; the decision slot G clocks after s1;
                          flush; reset

@@ -1,8 +1,8 @@
 // tb_opah_baseline_gate: unit bench of the admission gate against a reference written from the
 // specification (Admission line and gate, Shut limit): withdraw = the trigger, or a valid sample
 // with the window full and abs(x 2^A - b) > T 2^A (exact here); admit = valid, not withdrawn, not
-// held; the hold, trigger-hold and shut counters; the restart at the SHUT_LIMIT-th refused sample
-// in a row outside a trigger's hold. Directed cases, then random traffic, each clock compared.
+// held; the hold, trigger-hold and shut counters; the restart at the SHUT_LIMIT-th self-gating
+// sample outside a trigger's hold since the last admission. Directed cases, then random traffic.
 module tb_opah_baseline_gate #(
     parameter int DATA_W = 8,
     parameter int AVG_LOG2_MAX = 3,
@@ -21,11 +21,13 @@ module tb_opah_baseline_gate #(
   localparam int CHECK_DELAY = 2 * HALF_PERIOD - 2;
   localparam int RANDOM_CYCLES = 60000;
   // Random traffic of the shut limit: episodes of a full window whose baseline is far from the
-  // samples, each one to three limits long, about 80,000 clocks in all and at least 10 episodes.
+  // samples, each one to three limits long, about 120,000 clocks in all and at least 10 episodes.
   localparam int SHUT_EPISODE_MEAN = 2 * SHUT_LIMIT + 50;
-  localparam int SHUT_EPISODES = (80000 / SHUT_EPISODE_MEAN > 10) ? 80000 / SHUT_EPISODE_MEAN : 10;
-  localparam longint WATCHDOG_CYCLES = 400000 + 64 * longint'(SHUT_LIMIT) +
-      16 * longint'(HOLD_MAX) + 2 * longint'(SHUT_EPISODES) * SHUT_EPISODE_MEAN;
+  localparam int SHUT_EPISODES = (120000 / SHUT_EPISODE_MEAN > 10) ?
+      120000 / SHUT_EPISODE_MEAN : 10;
+  // The directed shut cases run some tens of limits and holds, the trigger trains a few more.
+  localparam longint WATCHDOG_CYCLES = 400000 + 160 * (longint'(SHUT_LIMIT) + longint'(HOLD_MAX)) +
+      2 * longint'(SHUT_EPISODES) * SHUT_EPISODE_MEAN;
   localparam longint DATA_MAX = (64'sd1 <<< (DATA_W - 1)) - 1;
   localparam longint DATA_MIN = -(64'sd1 <<< (DATA_W - 1));
   localparam longint B_MAX = (64'sd1 <<< (S_W - 1)) - 1;
@@ -112,19 +114,23 @@ module tb_opah_baseline_gate #(
   longint not_full_beyond = 0;
   longint resets = 0;
   longint shut_restarts = 0;
-  longint restarts_self_gated = 0;
-  longint restarts_held = 0;
   longint restarts_hold_cleared = 0;
+  longint restarts_paused = 0;
   longint restarts_random = 0;
+  longint restarts_train = 0;
   longint admitted_after_restart = 0;
   longint trig_after_restart = 0;
   longint runs_one_short = 0;
+  longint paused_one_short = 0;
   longint shut_clear_admit = 0;
-  longint shut_clear_trigger = 0;
+  longint shut_trigger_holds = 0;
   longint shut_gaps = 0;
-  longint refused_in_trig_hold = 0;
+  longint shut_held_in_t = 0;
+  longint self_gated_in_trig_hold = 0;
   longint flush_in_run = 0;
   longint reset_in_run = 0;
+  // Whether a trigger came while the shut counter was nonzero since it was last cleared.
+  bit paused_since_clear = 1'b0;
   // Whether the current hold started at HOLD_MAX and has not been restarted since.
   bit hold_from_max = 1'b0;
 
@@ -167,7 +173,6 @@ module tb_opah_baseline_gate #(
     bit self_gate;
     bit withdraw;
     bit admit;
-    bit refused;
     bit counted;
     bit restart;
     longint difference;
@@ -187,10 +192,9 @@ module tb_opah_baseline_gate #(
     self_gate = valid && full && exceed;
     withdraw = trig || self_gate;
     admit = valid && !withdraw && hold == 0;
-    // Shut limit: a refused valid sample without a trigger, outside a trigger's hold, counts; the
-    // SHUT_LIMIT-th in a row restarts the window. A flush clock never restarts.
-    refused = valid && !admit;
-    counted = refused && !trig && trig_hold == 0 && !flush;
+    // Shut limit: a self-gating sample without a trigger, outside a trigger's hold, counts; the
+    // SHUT_LIMIT-th since the last admission restarts the window. A flush clock never restarts.
+    counted = self_gate && !trig && trig_hold == 0 && !flush;
     restart = counted && shut_count == SHUT_LIMIT - 1;
     #(CHECK_DELAY - DRIVE_DELAY);
     if (gate_guard_withdraw_s1 !== withdraw)
@@ -249,19 +253,22 @@ module tb_opah_baseline_gate #(
     if (last_restart && trig) trig_after_restart++;
     if (restart) begin
       shut_restarts++;
-      if (withdraw) restarts_self_gated++;
-      else restarts_held++;
       // the hold would otherwise be nonzero after this edge
-      if ((withdraw && working_hold != 0) || hold > 1) restarts_hold_cleared++;
+      if (working_hold != 0) restarts_hold_cleared++;
+      if (paused_since_clear) restarts_paused++;
     end
     if (shut_count != 0) begin
       if (admit) shut_clear_admit++;
-      if (trig) shut_clear_trigger++;
+      if (trig) shut_trigger_holds++;
       if (!valid && !trig) shut_gaps++;
+      if (valid && !withdraw && hold != 0) shut_held_in_t++;
       if (flush) flush_in_run++;
     end
-    if (shut_count == SHUT_LIMIT - 1 && (admit || trig || flush)) runs_one_short++;
-    if (refused && trig_hold != 0 && !trig) refused_in_trig_hold++;
+    if (shut_count == SHUT_LIMIT - 1) begin
+      if (admit || flush) runs_one_short++;
+      else if (!counted) paused_one_short++;
+    end
+    if (self_gate && !trig && trig_hold != 0) self_gated_in_trig_hold++;
     // The edge: flush clears every counter. A restart clears the hold, otherwise a withdraw loads
     // H and a nonzero counter counts down; only a trigger loads the trigger-hold counter.
     if (flush) begin
@@ -269,6 +276,7 @@ module tb_opah_baseline_gate #(
       trig_hold = 0;
       shut_count = 0;
       hold_from_max = 1'b0;
+      paused_since_clear = 1'b0;
     end else begin
       if (restart) begin
         hold = 0;
@@ -281,8 +289,14 @@ module tb_opah_baseline_gate #(
       end
       if (trig) trig_hold = working_hold;
       else if (trig_hold != 0) trig_hold--;
-      if (trig || admit || restart) shut_count = 0;
-      else if (counted) shut_count++;
+      // only an admission (or the restart itself) clears the count; a trigger leaves it
+      if (trig && shut_count != 0) paused_since_clear = 1'b1;
+      if (admit || restart) begin
+        shut_count = 0;
+        paused_since_clear = 1'b0;
+      end else if (counted) begin
+        shut_count++;
+      end
     end
     last_withdraw = withdraw;
     last_admit = admit;
@@ -325,6 +339,8 @@ module tb_opah_baseline_gate #(
     trig_hold = 0;
     shut_count = 0;
     hold_from_max = 1'b0;
+    paused_since_clear = 1'b0;
+    last_admit = 1'b0;
     last_restart = 1'b0;
     cycle_count += cycles;
   endtask
@@ -433,133 +449,281 @@ module tb_opah_baseline_gate #(
            ));
   endtask
 
-  // A run of `count` refused valid samples outside any trigger's hold, with the window full: a
-  // self-gating one whenever the hold is 0, otherwise at random one within T (held) or a
-  // self-gating one; with_gaps puts empty slots between them at random. The last one is held
-  // when last_held (needs H > 0), otherwise self-gating. Only the last may restart the window,
-  // and it must when the run completes the limit.
-  task automatic refused_run(int count, bit with_gaps, bit last_held);
+  // After a slot that the case means to leave the shut count as it is: no admission, no restart.
+  task automatic expect_count_kept(string what, int count_before);
+    if (last_admit || last_restart || shut_count != count_before)
+      fail($sformatf(
+           "bench: %s took the reference's shut count from %0d to %0d (admit %b, restart %b)",
+           what,
+           count_before,
+           shut_count,
+           last_admit,
+           last_restart
+           ));
+  endtask
+
+  task automatic gaps(int count);
+    int count_before = shut_count;
+    repeat (count) begin
+      run_cycle(1'b0, 1'b0, 0, 1'b1, FAR_BASELINE, 1'b0);
+      expect_count_kept("an empty slot", count_before);
+    end
+  endtask
+
+  // Up to `count` samples within T while the hold counter runs (fewer if it runs out first): held,
+  // so neither counted nor admitted.
+  task automatic held_in_t(int count);
+    int count_before = shut_count;
+    for (int index = 0; index < count && hold != 0; index++) begin
+      near_sample();
+      expect_count_kept("a held sample within T", count_before);
+    end
+  endtask
+
+  localparam int TRIG_SELF_GATING = 0;
+  localparam int TRIG_WITHIN_T = 1;
+  localparam int TRIG_EMPTY = 2;
+  localparam int TRIG_ANY = 3;
+
+  // A trigger (on a self-gating sample, on one within T or in an empty slot) and the H slots of
+  // its hold: self-gating samples, samples within T and gaps; with may_retrigger, now and then a
+  // second trigger inside, whose hold then runs in full. None of them counts or clears the count.
+  task automatic trigger_span(int kind = TRIG_ANY, bit may_retrigger = 1'b1);
+    int count_before = shut_count;
+    int left = working_hold;
+    bit retriggered = !may_retrigger;
+    if (kind == TRIG_ANY) kind = int'(rng.below(3));
+    case (kind)
+      TRIG_SELF_GATING: far_sample(1'b1);
+      TRIG_WITHIN_T: near_sample(1'b1, 1'b1);
+      default: run_cycle(1'b0, 1'b1, 0, 1'b1, FAR_BASELINE, 1'b0);
+    endcase
+    expect_count_kept("a trigger", count_before);
+    while (left > 0) begin
+      if (!retriggered && rng.below(4 * working_hold) == 0) begin
+        retriggered = 1'b1;
+        far_sample(1'b1);
+        left = working_hold;
+      end else begin
+        case (rng.below(
+            6
+        ))
+          0: run_cycle(1'b0, 1'b0, 0, 1'b1, FAR_BASELINE, 1'b0);
+          1: near_sample();
+          default: far_sample();
+        endcase
+        left--;
+      end
+      expect_count_kept("a slot in a trigger's hold", count_before);
+    end
+    if (trig_hold != 0) fail("bench: the reference's trigger hold outlasts H");
+  endtask
+
+  localparam int MIX_GAPS = 1;
+  localparam int MIX_HELD = 2;
+  localparam int MIX_TRIGGERS = 4;
+  localparam int MIX_ALL = MIX_GAPS | MIX_HELD | MIX_TRIGGERS;
+
+  // `count` counted samples (self-gating, no trigger, outside a trigger's hold; the window full)
+  // and between them, as `mix` asks, gaps, held samples within T and one to three triggers with
+  // their holds: none of those counts or clears. Only the sample that brings the count to
+  // SHUT_LIMIT may restart the window, and it must.
+  task automatic counted_run(int count, int mix = 0);
     longint restarts_before = shut_restarts;
     int start_count = shut_count;
+    int triggers_left = ((mix & MIX_TRIGGERS) != 0) ? 1 + int'(rng.below(3)) : 0;
+    if (triggers_left > count) triggers_left = count;
+    if (start_count + count > SHUT_LIMIT) fail("bench: a counted run beyond the limit");
     for (int index = 0; index < count; index++) begin
-      bit last = index == count - 1;
-      if (with_gaps && !(last_held && last) && rng.below(4) == 0) idle(1 + int'(rng.below(3)));
-      if (trig_hold != 0) fail("bench: a refused run inside a trigger's hold");
-      if (last && last_held) begin
-        if (hold == 0) fail("bench: the last sample of a held run is not held");
-        near_sample();
-      end else if (index == count - 2 && last_held) far_sample();
-      else if (hold == 0 || rng.below(3) == 0) far_sample();
-      else near_sample();
-      if (last_admit) fail("bench: a sample of a refused run was admitted");
+      if ((mix & MIX_GAPS) != 0 && rng.below(8) == 0) gaps(1 + int'(rng.below(3)));
+      if ((mix & MIX_HELD) != 0 && rng.below(8) == 0) held_in_t(1 + int'(rng.below(3)));
+      if (triggers_left > 0 && int'(rng.below(count - index)) < triggers_left) begin
+        trigger_span();
+        triggers_left--;
+        if ((mix & MIX_HELD) != 0) held_in_t(1 + int'(rng.below(3)));
+      end
+      if (trig_hold != 0) fail("bench: a counted sample inside a trigger's hold");
+      far_sample();
+      if (last_admit) fail("bench: a counted sample was admitted");
       if (last_restart != (start_count + index + 1 == SHUT_LIMIT)) begin
         if (last_restart) fail("bench: the reference restarted before the limit");
         else fail("bench: the reference did not restart at the limit");
       end
     end
-    expect_restarts("a refused run", restarts_before, (start_count + count >= SHUT_LIMIT) ? 1 : 0);
+    expect_restarts("a counted run", restarts_before, (start_count + count == SHUT_LIMIT) ? 1 : 0);
+  endtask
+
+  // A baseline step under a train of triggers `spacing` clocks apart: after a few admitted samples
+  // (count 0) every sample is beyond T, the first trigger within one spacing of the step, gaps at
+  // random when with_gaps. The case counts on its own the samples that are neither a trigger's
+  // nor in the H slots after one; the SHUT_LIMIT-th must restart the window, and the next sample
+  // (the window empty) is admitted. A spacing of H + 2 or more leaves samples to count.
+  task automatic trigger_train(int spacing, bit with_gaps);
+    int phase = int'(rng.below(spacing));
+    int per_period = spacing - working_hold - 1;
+    // slots since the last trigger; -1 before the first
+    int since_trigger = -1;
+    int tally = 0;
+    bit done = 1'b0;
+    longint clock = 0;
+    int periods = SHUT_LIMIT / ((per_period > 0) ? per_period : 1) + 2;
+    longint bound = 2 * longint'(spacing) * longint'(periods);
+    longint restarts_before = shut_restarts;
+    if (per_period < 1) fail("bench: a trigger train with no slot outside the holds");
+    gaps(hold);
+    repeat (3) begin
+      near_sample();
+      if (!last_admit) fail("bench: a sample before the step was not admitted");
+    end
+    while (!done) begin
+      bit trig = clock % longint'(spacing) == longint'(phase);
+      bit valid = !(with_gaps && rng.below(8) == 0);
+      bit counts;
+      if (trig) since_trigger = 0;
+      else if (since_trigger >= 0) since_trigger++;
+      counts = valid && !trig && (since_trigger < 0 || since_trigger > working_hold);
+      run_cycle(valid, trig, far_data(), 1'b1, FAR_BASELINE, 1'b0);
+      if (counts) tally++;
+      if (last_admit) fail("bench: a sample of the train was admitted");
+      if (last_restart != (counts && tally == SHUT_LIMIT))
+        fail($sformatf(
+             "bench: the reference's restart %b after %0d samples counted by the case",
+             last_restart,
+             tally
+             ));
+      done = last_restart;
+      clock++;
+      if (clock > bound) begin
+        fail("bench: the trigger train ran past its bound");
+        done = 1'b1;
+      end
+    end
+    expect_restarts("a trigger train", restarts_before, 1);
+    restarts_train++;
+    near_sample(1'b0);
+    if (!last_admit) fail("bench: the sample after the train's restart was not admitted");
   endtask
 
   task automatic shut_cases();
     longint restarts_before;
     int small_hold = (HOLD_MAX < 3) ? HOLD_MAX : 3;
-    // Self-gated runs, H = 0: SHUT_LIMIT - 1 and an admission (no restart), then SHUT_LIMIT
+    int quarter = (SHUT_LIMIT < 8) ? 1 : SHUT_LIMIT / 4;
+    // H = 0: SHUT_LIMIT - 1 counted samples and an admission (no restart), then SHUT_LIMIT
     // (restart at the last one); the slot after it is admitted, as the window is empty.
     capture(0, 0);
-    refused_run(SHUT_LIMIT - 1, 1'b0, 1'b0);
+    counted_run(SHUT_LIMIT - 1);
     near_sample();
-    if (!last_admit) fail("bench: the sample after a run of SHUT_LIMIT - 1 was not admitted");
-    refused_run(SHUT_LIMIT, 1'b0, 1'b0);
+    if (!last_admit || shut_count != 0) fail("bench: the admission did not clear the count");
+    counted_run(SHUT_LIMIT);
     near_sample(1'b0);
     if (!last_admit) fail("bench: the sample after a restart was not admitted");
-    // H = HOLD_MAX: the restart clears the hold that the self-gating SHUT_LIMIT-th sample would
-    // load, so the next slot within T of the baseline is admitted with the window still full.
-    capture(HOLD_MAX, THRESHOLD_MAX - 1);
-    refused_run(SHUT_LIMIT, 1'b0, 1'b0);
+    // H = HOLD_MAX: gaps, held samples within T and triggers with their holds of HOLD_MAX inside
+    // SHUT_LIMIT - 1 counted samples: no restart. Gaps until the hold runs out, then an admission
+    // clears the count; SHUT_LIMIT with the same inside restart at the last, and the restart
+    // clears the hold: the next sample within T is admitted with the window still full.
+    capture(HOLD_MAX, rng.between_wide(0, THRESHOLD_MAX - 1));
+    counted_run(SHUT_LIMIT - 1, MIX_ALL);
+    gaps(hold);
+    near_sample();
+    if (!last_admit || shut_count != 0) fail("bench: the admission did not clear the count");
+    counted_run(SHUT_LIMIT, MIX_ALL);
     near_sample();
     if (!last_admit) fail("bench: the hold was not cleared by the restart");
-    // The same with a trigger in the slot after the restart (withdrawn, not admitted), then its
-    // hold of HOLD_MAX with self-gating samples in it (not counted); the count starts after it.
+    // The same at a small hold and at H = 0 (a trigger's slot alone pauses the count).
+    capture(small_hold, rng.between_wide(0, THRESHOLD_MAX - 1));
+    counted_run(SHUT_LIMIT - 1, MIX_ALL);
+    gaps(hold);
+    near_sample();
+    counted_run(SHUT_LIMIT, MIX_ALL);
+    capture(0, rng.between_wide(0, THRESHOLD_MAX - 1));
+    counted_run(SHUT_LIMIT - 1, MIX_GAPS | MIX_TRIGGERS);
+    near_sample();
+    counted_run(SHUT_LIMIT, MIX_GAPS | MIX_TRIGGERS);
+    // One short of the limit a trigger on a self-gating sample and one in an empty slot, each with
+    // its hold of HOLD_MAX, and held samples within T pause the count; one more counted sample
+    // restarts. A trigger in the slot after the restart (window not full) is withdrawn, not
+    // admitted; its hold of HOLD_MAX with self-gating samples counts nothing; the count starts
+    // after it.
     capture(HOLD_MAX, 0);
-    refused_run(SHUT_LIMIT, 1'b0, 1'b0);
+    counted_run(SHUT_LIMIT - 1, MIX_GAPS);
+    trigger_span(TRIG_SELF_GATING);
+    trigger_span(TRIG_EMPTY);
+    held_in_t(3);
+    counted_run(1);
     near_sample(1'b0, 1'b1);
     restarts_before = shut_restarts;
     repeat (HOLD_MAX) far_sample();
-    refused_run(SHUT_LIMIT - 1, 1'b0, 1'b0);
-    expect_restarts("SHUT_LIMIT - 1 refused after a trigger's hold", restarts_before, 0);
-    refused_run(1, 1'b0, 1'b0);
-    // A trigger's hold with gaps and a retrigger in it, held samples within T after it (held by
-    // the last self-gating sample's hold, outside the trigger's hold: counted).
-    far_sample(1'b1);
-    for (int index = 0; index < HOLD_MAX - 1; index++) begin
-      if (index % 4 == 2) idle(1);
-      else far_sample();
-    end
-    far_sample(1'b1);
-    repeat (HOLD_MAX) far_sample();
-    refused_run(SHUT_LIMIT, 1'b0, 1'b1);
-    // Self-gated and held refusals mixed, with gaps: SHUT_LIMIT - 1, gaps until the hold runs out
-    // (the count holds), an admission; then SHUT_LIMIT ending on a held sample and SHUT_LIMIT
-    // ending on a self-gating one, each restarting; the hold is cleared both times.
-    capture(small_hold, 0);
-    refused_run(SHUT_LIMIT - 1, 1'b1, 1'b1);
-    idle(small_hold);
-    near_sample();
-    if (!last_admit) fail("bench: the sample after the hold ran out was not admitted");
-    refused_run(SHUT_LIMIT, 1'b1, 1'b1);
-    near_sample();
-    refused_run(SHUT_LIMIT, 1'b1, 1'b0);
-    near_sample();
-    capture(HOLD_MAX, 0);
-    refused_run(SHUT_LIMIT, 1'b1, 1'b1);
-    near_sample();
-    if (!last_admit) fail("bench: the sample after a held restart was not admitted");
-    // One self-gating sample and its hold of HOLD_MAX (1 + H refused, below SHUT_LIMIT) never
-    // restart; nor does a long gap inside a run.
-    restarts_before = shut_restarts;
+    counted_run(SHUT_LIMIT - 1);
+    expect_restarts("SHUT_LIMIT - 1 counted after a trigger's hold", restarts_before, 0);
+    counted_run(1);
+    // Triggers H + 1 clocks apart leave no slot outside their holds: the count holds through them
+    // and goes on after the last hold.
+    counted_run(SHUT_LIMIT / 2, MIX_HELD);
+    repeat (4) trigger_span(TRIG_ANY, 1'b0);
+    counted_run(SHUT_LIMIT - SHUT_LIMIT / 2);
+    // One exceeding sample counts one and the HOLD_MAX held samples within T after it none: at
+    // SHUT_LIMIT - 2 they leave the count one short, and the next self-gating sample restarts.
+    // From 0, three times, each ended by an admission.
+    counted_run(SHUT_LIMIT - 2, MIX_GAPS);
+    counted_run(1);
+    held_in_t(HOLD_MAX);
+    if (hold != 0 || shut_count != SHUT_LIMIT - 1)
+      fail("bench: the exceeding sample's hold did not end one short of the limit");
+    counted_run(1);
     repeat (3) begin
-      far_sample();
-      repeat (HOLD_MAX) near_sample();
+      counted_run(1);
+      held_in_t(HOLD_MAX);
       near_sample();
       if (!last_admit) fail("bench: the sample after a hold of HOLD_MAX was not admitted");
     end
-    refused_run(SHUT_LIMIT / 2, 1'b1, 1'b0);
-    idle(SHUT_LIMIT + 5);
-    refused_run(SHUT_LIMIT - SHUT_LIMIT / 2 - 1, 1'b0, 1'b0);
-    expect_restarts("one exceeding sample's hold and a long gap", restarts_before, 0);
-    refused_run(1, 1'b0, 1'b0);
-    // Cleared by a trigger with a sample and by one without, H = 0 (no trigger hold after them).
+    // A long gap inside a count holds it.
+    restarts_before = shut_restarts;
+    counted_run(SHUT_LIMIT / 2, MIX_GAPS);
+    gaps(SHUT_LIMIT + 5);
+    counted_run(SHUT_LIMIT - SHUT_LIMIT / 2 - 1);
+    expect_restarts("a count with a long gap", restarts_before, 0);
+    counted_run(1);
+    // Trigger trains after a step, spaced from H + 2 (one counted sample between two holds) to
+    // SHUT_LIMIT + H (SHUT_LIMIT - 1 between them): each restarts the window.
     capture(0, 0);
-    refused_run(SHUT_LIMIT - 1, 1'b1, 1'b0);
-    far_sample(1'b1);
-    refused_run(SHUT_LIMIT - 1, 1'b1, 1'b0);
-    run_cycle(1'b0, 1'b1, 0, 1'b1, FAR_BASELINE, 1'b0);
-    refused_run(SHUT_LIMIT, 1'b1, 1'b0);
-    // Flush mid-run, held two clocks once, and reset mid-run: each clears the count.
+    trigger_train(2, 1'b0);
+    capture(small_hold, rng.between_wide(0, THRESHOLD_MAX - 1));
+    trigger_train(small_hold + 2, 1'b0);
+    trigger_train(small_hold + 2 + int'(rng.below(SHUT_LIMIT - 1)), 1'b1);
+    trigger_train(small_hold + SHUT_LIMIT, 1'b1);
+    capture(HOLD_MAX, 0);
+    trigger_train(HOLD_MAX + SHUT_LIMIT, 1'b0);
+    trigger_train(HOLD_MAX + 1 + (SHUT_LIMIT + 1) / 2, 1'b0);
+    trigger_train(HOLD_MAX + 1 + quarter + int'(rng.below(SHUT_LIMIT - quarter)), 1'b1);
+    // the closest spacing at the largest hold where the run stays short
+    if (longint'(SHUT_LIMIT) * (longint'(HOLD_MAX) + 2) <= 100000)
+      trigger_train(HOLD_MAX + 2, 1'b1);
+    // Flush and reset mid-count, the flush once one short and once held two clocks: each clears
+    // the count, which then needs SHUT_LIMIT counted samples again.
     capture(small_hold, 0);
-    refused_run(SHUT_LIMIT - 1, 1'b1, 1'b0);
+    counted_run(SHUT_LIMIT - 1, MIX_GAPS | MIX_HELD);
     capture(small_hold, 0);
-    refused_run(SHUT_LIMIT / 2, 1'b0, 1'b0);
+    counted_run(SHUT_LIMIT / 2, MIX_TRIGGERS);
     capture(small_hold, 0);
     capture(small_hold, 0);
-    refused_run(SHUT_LIMIT - 1, 1'b0, 1'b0);
+    counted_run(SHUT_LIMIT - 1);
     reset_mid(2);
-    refused_run(SHUT_LIMIT - 1, 1'b1, 1'b0);
+    counted_run(SHUT_LIMIT - 1, MIX_GAPS | MIX_TRIGGERS);
     reset_mid(1);
-    refused_run(SHUT_LIMIT, 1'b1, 1'b0);
+    counted_run(SHUT_LIMIT, MIX_ALL);
     // Restarts back to back with the window kept full: the count starts again from 0.
     capture(HOLD_MAX, 0);
-    refused_run(SHUT_LIMIT, 1'b0, 1'b0);
-    refused_run(SHUT_LIMIT, 1'b1, 1'b0);
+    counted_run(SHUT_LIMIT);
+    counted_run(SHUT_LIMIT, MIX_GAPS | MIX_HELD);
     // A flush and a reset inside a trigger's hold end it: the count starts at once after them.
     far_sample(1'b1);
     repeat (HOLD_MAX / 2) far_sample();
     capture(HOLD_MAX, 0);
-    refused_run(SHUT_LIMIT, 1'b0, 1'b0);
+    counted_run(SHUT_LIMIT);
     far_sample(1'b1);
     repeat (HOLD_MAX / 2) far_sample();
     reset_mid(1);
-    refused_run(SHUT_LIMIT, 1'b0, 1'b0);
+    counted_run(SHUT_LIMIT);
     idle(2);
   endtask
 
@@ -603,16 +767,18 @@ module tb_opah_baseline_gate #(
   endtask
 
   // Random traffic that reaches the shut limit: a full window whose baseline is far from most
-  // samples, mostly self-gating samples and samples within T, few triggers, gaps, now and then a
-  // flush or a reset. The bench stands in for the window: a restart empties it (not full) until
-  // a random number of admissions fill it again with the same far baseline.
+  // samples; self-gating samples, now and then one within T (admitted unless held: it clears the
+  // count), gaps, triggers in some episodes at most one per 2 (H + 1) clocks so that their holds
+  // leave slots to count, now and then a flush or a reset. The bench stands in for the window: a
+  // restart empties it (not full) until a random number of admissions fill it again with the
+  // same far baseline.
   task automatic shut_random_cases();
     int rare_period = (10 * SHUT_LIMIT > 500) ? 10 * SHUT_LIMIT : 500;
     for (int episode = 0; episode < SHUT_EPISODES; episode++) begin
       int length = SHUT_LIMIT + int'(rng.below(2 * SHUT_LIMIT)) + 50;
-      int far_permille = rng.flip() ? 1000 : 850 + int'(rng.below(151));
+      int near_per_million = rng.flip() ? 0 : int'(rng.below(1000000 / SHUT_LIMIT + 1));
       int valid_permille = (rng.below(3) == 0) ? 1000 : 500 + int'(rng.below(501));
-      int trig_per_million = (rng.below(3) == 0) ? int'(rng.below(400000 / SHUT_LIMIT)) : 0;
+      int trig_per_million;
       bit full = 1'b1;
       int fill_left = 0;
       longint restarts_before = shut_restarts;
@@ -623,13 +789,14 @@ module tb_opah_baseline_gate #(
         1: capture(HOLD_MAX, rng.between_wide(0, THRESHOLD_MAX / 2));
         default: capture(int'(rng.below(HOLD_MAX + 1)), rng.between_wide(0, THRESHOLD_MAX / 2));
       endcase
+      trig_per_million = (rng.below(3) == 0) ? 0 : int'(rng.below(500000 / (working_hold + 1) + 1));
       for (int index = 0; index < length; index++) begin
         if (rng.below(2 * rare_period) == 0) reset_mid(1 + int'(rng.below(2)));
         else if (rng.below(rare_period) == 0) capture(working_hold, working_threshold);
         else begin
           bit valid = int'(rng.below(1000)) < valid_permille;
           bit trig = int'(rng.below(1000000)) < trig_per_million;
-          longint data = (int'(rng.below(1000)) < far_permille) ? far_data() : near_data();
+          longint data = (int'(rng.below(1000000)) < near_per_million) ? near_data() : far_data();
           run_cycle(valid, trig, data, full, FAR_BASELINE, 1'b0);
           if (last_restart) begin
             full = 1'b0;
@@ -682,30 +849,31 @@ module tb_opah_baseline_gate #(
                )
            )
            ));
-    if (restarts_self_gated < 4 || restarts_held < 3 || restarts_hold_cleared < 4 ||
+    if (restarts_hold_cleared < 4 || restarts_paused < 3 ||
         restarts_random < longint'(SHUT_EPISODES / 2) || admitted_after_restart < 3 ||
-        trig_after_restart == 0 || runs_one_short < 6 || shut_clear_admit < 3 ||
-        shut_clear_trigger < 3 || shut_gaps == 0 || refused_in_trig_hold < 2 * HOLD_MAX ||
-        flush_in_run < 2 || reset_in_run < 2)
+        trig_after_restart == 0 || runs_one_short < 4 || paused_one_short < 3 ||
+        shut_clear_admit < 3 || shut_trigger_holds < 3 || shut_gaps == 0 || shut_held_in_t < 3 ||
+        self_gated_in_trig_hold < 2 * HOLD_MAX || flush_in_run < 2 || reset_in_run < 2)
       fail($sformatf(
-           "stimulus too thin: %0d/%0d restarts self-gated/held, %0d clearing a hold, %0d %s",
-           restarts_self_gated,
-           restarts_held,
+           "stimulus too thin: %0d restarts clearing a hold, %0d after a pause, %0d %s",
            restarts_hold_cleared,
+           restarts_paused,
            restarts_random,
            $sformatf(
-               "random, %0d admitted and %0d triggers after a restart, %0d runs one short, %s",
+               "random, %0d admitted and %0d triggers after a restart, %0d/%0d one short %s",
                admitted_after_restart,
                trig_after_restart,
                runs_one_short,
+               paused_one_short,
                $sformatf(
-                   "%0d/%0d cleared by admission/trigger, %0d gaps, %0d %s",
+                   "cleared/paused, %0d/%0d/%0d/%0d admissions/triggers/gaps/held in a count, %s",
                    shut_clear_admit,
-                   shut_clear_trigger,
+                   shut_trigger_holds,
                    shut_gaps,
-                   refused_in_trig_hold,
+                   shut_held_in_t,
                    $sformatf(
-                       "refused in a trigger's hold, %0d flushes and %0d resets in a run",
+                       "%0d self-gating in a trigger's hold, %0d flushes and %0d resets in a count",
+                       self_gated_in_trig_hold,
                        flush_in_run,
                        reset_in_run
                    )
@@ -724,13 +892,14 @@ module tb_opah_baseline_gate #(
                        equal_not_gated, held_samples, retriggers),
              $sformatf("%0d holds of HOLD_MAX run out, %0d gap clocks and %0d flushes in a hold, ",
                        holds_run_out_max, gap_in_hold, flush_in_hold),
-             $sformatf("%0d resets; %0d shut restarts (%0d self-gated, %0d held, %0d random), ",
-                       resets, shut_restarts, restarts_self_gated, restarts_held, restarts_random),
-             $sformatf("%0d runs one short, %0d/%0d runs cleared by admission/trigger, ",
-                       runs_one_short, shut_clear_admit, shut_clear_trigger),
-             $sformatf("%0d gaps in a run, %0d refused in a trigger's hold, %0d flushes and ",
-                       shut_gaps, refused_in_trig_hold, flush_in_run),
-             $sformatf("%0d resets in a run", reset_in_run)});
+             $sformatf("%0d resets; %0d shut restarts (%0d after a trigger's pause, %0d in ",
+                       resets, shut_restarts, restarts_paused, restarts_train),
+             $sformatf("trigger trains, %0d random), %0d/%0d counts one short cleared/paused, ",
+                       restarts_random, runs_one_short, paused_one_short),
+             $sformatf("%0d admissions, %0d triggers, %0d gaps and %0d held samples within T ",
+                       shut_clear_admit, shut_trigger_holds, shut_gaps, shut_held_in_t),
+             $sformatf("in a count, %0d self-gating in a trigger's hold, %0d flushes and %0d ",
+                       self_gated_in_trig_hold, flush_in_run, reset_in_run), "resets in a count"});
     $finish;
   end
 
