@@ -68,7 +68,7 @@ run.
 | trapezoid | `flow/trapezoid/README.md` | 2 | 17,975 | +11.84 ns / +17.04 ns | +0.158 ns / +0.090 ns |
 | cfd | `flow/cfd/README.md` | none | 9,212 | +22.42 ns / +30.88 ns | +0.158 ns / +0.090 ns |
 | pileup | `flow/pileup/README.md` (`make synth-pileup`, 2026-12-19) | none | 18,881 | +29.42 ns / +30.91 ns | +0.158 ns / +0.090 ns |
-| baseline | `flow/baseline/README.md` (`make synth-baseline`, 2026-12-20) | 2 | 4,277 | +18.36 ns / +18.99 ns | +0.158 ns / +0.090 ns |
+| baseline | `flow/baseline/README.md` (`make synth-baseline`, 2026-12-20) | 2 | 4,492 | +18.36 ns / +18.99 ns | +0.158 ns / +0.090 ns |
 
 Layouts (`make pnr-<block>`): the shaper's, 2026-12-19, with 17 guard bits and the present port
 delays and extraction rules: every net routed, no detailed-route DRC violation, +6.42 ns setup at

@@ -55,8 +55,8 @@ pins and the outputs only, as for the other blocks; verdict: pass):
 
 | figure | value |
 |---|---|
-| cells | 4,277 standard cells (949 flops, 608 of them the admission line and its decision slot, 22 the gate's trigger-hold and shut counters) and 2 macros; the report counts 4,279 instances |
-| design area | 383,444 um^2 (the two macros, 335,392 um^2, included) |
+| cells | 4,492 standard cells (949 flops, 608 of them the admission line and its decision slot, 22 the gate's trigger-hold and shut counters) and 2 macros; the report counts 4,494 instances |
+| design area | 384,434 um^2 (the two macros, 335,392 um^2, included) |
 | worst setup, slow corner | +18.36 ns, arrival 21.72 ns, 2 cell levels: the macro's read data (launched at the falling edge, 20 ns, plus 0.8 ns) through the tile's read-data select into `u_window.window_rd_word_q` |
 | worst setup, fast corner | +18.99 ns, arrival 21.33 ns, the same path |
 | worst hold, slow corner | +0.158 ns, arrival 0.876 ns, 0 cell levels: the `status_clear` pin (0.066 ns earliest arrival) straight into `u_input_stage.input_status_clear_s1` |
@@ -67,11 +67,11 @@ The worst path into each group at the slow corner (`report_paths.tcl`):
 | registers | slack | arrival | cell levels |
 |---|---|---|---|
 | window read register, `window_rd_word_q` | +18.36 ns | 21.72 ns (launched at the falling edge, 20 ns, plus 0.8 ns) | 2 |
-| running sum, `window_all_sum` | +28.28 ns | 11.94 ns | 23 |
-| baseline, `window_all_baseline` | +27.71 ns | 12.40 ns | 22 |
-| gate hold counter, `gate_hold_q` | +29.66 ns | 10.43 ns | 21 |
-| decision slot, `guard_s2_*` | +29.60 ns | 10.64 ns | 22 |
-| restore output registers, `out_*` | +33.25 ns | 6.94 ns | 12 |
+| running sum, `window_all_sum` | +29.20 ns | 10.91 ns | 19 |
+| baseline, `window_all_baseline` | +27.63 ns | 12.48 ns | 21 |
+| gate hold counter, `gate_hold_q` | +31.08 ns | 8.99 ns | 20 |
+| decision slot, `guard_s2_*` | +31.19 ns | 9.06 ns | 20 |
+| restore output registers, `out_*` | +33.69 ns | 6.40 ns | 10 |
 
 The macro's read data is registered before any arithmetic, so the half period after the falling
 edge carries only the tile's read select; every other path keeps more than 27 ns of the 40 ns
