@@ -101,7 +101,8 @@ module opah_baseline_gate #(
   end
 
   // Only an admission shows that b still fits the input, so only an admission clears the count; a
-  // trigger pauses it for its hold, so a trigger train cannot keep a moved baseline unfollowed.
+  // trigger pauses it for its hold, so triggers that leave samples between their holds cannot keep
+  // a moved baseline unfollowed.
   assign gate_shut_last = (gate_shut_count_q == SHUT_W'(SHUT_LIMIT - 1));
   assign gate_shut_counted_s1 = gate_self_s1 & ~input_gate_slot_s1.trig & ~gate_trig_hold_active;
   assign gate_window_restart_s1 = gate_shut_counted_s1 & gate_shut_last & ~input_all_flush_s1;
