@@ -43,10 +43,10 @@ The test command, which CI (`.ci/run`) runs:
 make lint test elab formal coverage mutants
 ```
 
-`.ci/run` from a clean clone with an empty HOME passed in 31 min 53 s and in 42 min 19 s on this
-project's 8-core machine (2026-12-19, the second on the tree as committed but for documents and
-flow settings), each beside a layout run on the same cores: lint, 34 benches, elab, 102 proofs,
-coverage of the six blocks and the shaper's 30 mutants; it wrote 23 GB under `build/`.
+`.ci/run` from a clean clone with an empty HOME passed in 37 min 22 s on this project's 8-core
+machine (2026-12-20, on the tree as committed but for documents and a comment): lint, 34 benches,
+elab, 108 proofs, coverage of the six blocks and the shaper's 30 mutants; it wrote 24 GB under
+`build/`.
 
 Every target covers every block of `BLOCKS` in the Makefile; `make lint-block-<b>`,
 `make test-block-<b>`, `make elab-block-<b>`, `make coverage-block-<b>` and
