@@ -30,7 +30,7 @@ The gate cannot shut the window for good: between two admissions it lets at most
 samples self-gate outside a trigger's hold, and the last of them restarts the window, which then
 fills again from the samples that follow (Shut limit). So a baseline that moves by more than
 ``gate_threshold`` while the estimate is held is followed again within a stated time, with or
-without triggers in the meantime.
+without triggers in the meantime, unless they come closer than H + 2 clocks apart (Shut limit).
 
 The estimate is a running sum over a window in ``opah_ram_1r1w`` (add the admitted sample,
 subtract the one that leaves), exact for any input: it never wraps and never drifts. There is no
@@ -743,8 +743,8 @@ Choices this document makes
 * The gate's lock is ended by restarting the window after SHUT_LIMIT self-gating samples outside
   trigger holds with no admission between, not by comparing with something that follows the
   input: a pulse's tail moves slowly too, and a comparison that followed it would let the tail
-  into the estimate. Triggers pause the count and do not clear it, so a trigger train cannot keep
-  the lock.
+  into the estimate. Triggers pause the count and do not clear it, so a trigger train that leaves
+  samples between its holds (H + 2 or more clocks apart) cannot keep the lock.
   The restart drops nothing and sends the stream on unrestored, with restored_ok low, until the
   window is full again.
 * baseline_value is b = S 2^(A-N) in every clock, also while filling; baseline_valid and

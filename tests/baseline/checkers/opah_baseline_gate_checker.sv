@@ -168,7 +168,7 @@ module opah_baseline_gate_checker #(
   // checker's own exact test, has no trigger and lies outside the checker's own trigger hold (H
   // clocks after each trigger slot). Only an admission shows that b still fits the input, so only
   // an admission, a flush, a reset or the restart clears the count; a trigger only pauses it, so a
-  // trigger train cannot keep a moved baseline unfollowed.
+  // trigger train H + 2 or more clocks apart cannot keep a moved baseline unfollowed.
   int own_trig_hold_q;
   int own_count_q;
   bit own_in_trig_hold;

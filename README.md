@@ -13,7 +13,7 @@ at reset release and on flush.
 | trapezoid | `opah_trapezoid` | `doc/trapezoid.rst` | trapezoidal energy filter with pole-zero correction (recursive form after Jordanov and Knoll), exact modular accumulators, output scaling with saturation, and the energy taken at a programmable peaking delay after each trigger |
 | cfd | `opah_cfd` | `doc/cfd.rst` | constant-fraction timing discriminator: c(n) = f x(n) - x(n-D), arming, crossing and window, and the sub-sample time from a pipelined non-restoring divider that takes a new crossing every clock |
 | pileup | `opah_pileup` | `doc/pileup.rst` | pile-up rejector: one decision per trigger not dropped by a flush or reset (piled up when another trigger lies within PRE_WINDOW before or POST_WINDOW after it, vetoed while `veto` or its hold-off is on) with the trigger's 48-bit stamp, POST_WINDOW + 4 clocks after the trigger; a per-clock record line gives the fixed latency; real time, live time and the trigger counts on saturating counters |
-| baseline | `opah_baseline` | `doc/baseline.rst` | baseline restorer: the exact mean of the last 2^N admitted samples (a running sum over a window of SRAM macro tiles), admission gated by trigger hold, self-gating on abs(x - baseline) and a PRE_GUARD-deep line from which a trigger withdraws the samples before it; a shut limit that restarts the window once SHUT_LIMIT samples have self-gated outside trigger holds with no admission between, so the estimate follows a baseline step, with triggers or without; the restored sample rounded half up and saturated, PRE_GUARD + 3 clocks after its input |
+| baseline | `opah_baseline` | `doc/baseline.rst` | baseline restorer: the exact mean of the last 2^N admitted samples (a running sum over a window of SRAM macro tiles), admission gated by trigger hold, self-gating on abs(x - baseline) and a PRE_GUARD-deep line from which a trigger withdraws the samples before it; a shut limit that restarts the window once SHUT_LIMIT samples have self-gated outside trigger holds with no admission between, so the estimate follows a baseline step, with or without triggers, unless they come closer than H + 2 clocks apart; the restored sample rounded half up and saturated, PRE_GUARD + 3 clocks after its input |
 
 Shared units, listed in the file list of every block that uses them: `opah_reset_sync`,
 `opah_sticky`, `opah_sat_counter`, `opah_timebase`, `opah_booth_pp`, `opah_csa_3to2`,
@@ -138,7 +138,7 @@ the figure was written here.
 | latency | PRE_GUARD plus at most 3 clocks, fixed | PRE_GUARD + 3 clocks for every sample, PRE_GUARD 0 to 31 | `make test` (`test-baseline-top`) |
 | bit-exact against the model | every output every cycle | all 19 cases at both sets | `make test` (`test-baseline-top`) |
 | baseline against the injected drift | printed beside the model's | largest deviation 33.36 LSB (ramp) and 182.11 LSB (sine) at the defaults, 0.625 and 0.750 LSB at the reduced set, each the model's figure (Known issues) | `make test` (`test-baseline-top`) |
-| follows the baseline after a step or a drift through a long hold, with or without triggers (the specification's Shut limit) | admissions resume and every sample from the bound on (the SHUT_LIMIT-th counted sample, then 2^N admissible ones), outside the trigger spans, restored within T of zero | met: `shut_step` (a step of 4 T), `shut_drift` (0.05 LSB a clock through a hold of 1,023 clocks) and `shut_triggers` (the step with a triggered pulse every 1,000 samples) restored within T from exactly their bounds (pins cycles 4,517, 5,592 and 4,921 at the defaults, 445, 472 and 512 at the reduced set), largest abs(out_data) after them 8, 8 and 9 LSB (T = 30) and 2, 4 and 2 LSB (T = 8) | `make test` (`test-baseline-top`) |
+| follows the baseline after a step or a drift through a long hold, with or without triggers, unless they come closer than H + 2 clocks apart (the specification's Shut limit) | admissions resume and every sample from the bound on (the SHUT_LIMIT-th counted sample, then 2^N admissible ones), outside the trigger spans, restored within T of zero | met: `shut_step` (a step of 4 T), `shut_drift` (0.05 LSB a clock through a hold of 1,023 clocks) and `shut_triggers` (the step with a triggered pulse every 1,000 samples) restored within T from exactly their bounds (pins cycles 4,517, 5,592 and 4,921 at the defaults, 445, 472 and 512 at the reduced set), largest abs(out_data) after them 8, 8 and 9 LSB (T = 30) and 2, 4 and 2 LSB (T = 8) | `make test` (`test-baseline-top`) |
 | timing at 25 MHz | no negative slack | +18.36 ns worst setup (slow), +0.090 ns worst hold (fast, an input port into its flop, before clock tree and hold repair) after synthesis with the two macros | `make synth-baseline` (2026-12-20) |
 
 ### Proofs and coverage, every block
@@ -306,18 +306,18 @@ new guard bits. What remains is in Known issues.
   pulse's hold (80 to 110 clocks) while the injected drift moves 0.3 to 1.5 LSB a clock; the
   figure equals the model's and no target applies to it. In those cases the drift during a hold
   stays within T, so the shut limit never acts in them. A slower drift case is not written.
-- Baseline: until the shut limit runs out after a baseline step (SHUT_LIMIT counted samples, 164
-  us at the defaults with a sample every clock), the outputs are restored against the old
-  estimate with `restored_ok` high: the block cannot tell a moved baseline from a pulse before
-  then. Triggers whose holds overlap (closer than H) keep the window shut, and the count paused,
-  for as long as they come. Samples of a pulse that stay beyond T outside its trigger's hold (a
-  pulse without a trigger, or a pile-up burst whose tails outlast the holds) count too, so a burst
-  longer than SHUT_LIMIT such samples with no admission restarts the window inside it, which then
-  fills with the burst's samples until a second restart; SHUT_LIMIT is a parameter (default 4,096),
-  not a setting pin. Only an admission clears the count, so with H = 0 a contrived stream that
-  self-gates but has an admissible sample at the old estimate now and then keeps the estimate
-  there. Apart from `baseline_valid` and `restored_ok` going low, nothing on the pins tells the host
-  that a restart happened (no flag or counter).
+- Baseline: until the shut limit runs out after a baseline step (SHUT_LIMIT counted samples, 164 us
+  at the defaults with a sample every clock), the outputs are restored against the old estimate with
+  `restored_ok` high: the block cannot tell a moved baseline from a pulse before then. Triggers
+  closer than H + 2 clocks, which leave no sample between their holds, keep the window shut, and the
+  count paused, for as long as they come. Samples of a pulse that stay beyond T outside its
+  trigger's hold (a pulse without a trigger, or a pile-up burst whose tails outlast the holds) count
+  too, so a burst longer than SHUT_LIMIT such samples with no admission restarts the window inside
+  it, which then fills with the burst's samples until a second restart; SHUT_LIMIT is a parameter
+  (default 4,096), not a setting pin. Only an admission clears the count, so with H = 0 a contrived
+  stream that self-gates but has an admissible sample at the old estimate now and then keeps the
+  estimate there. Apart from `baseline_valid` and `restored_ok` going low, nothing on the pins tells
+  the host that a restart happened (no flag or counter).
 - Baseline: the reduced-set `shut_drift` has 313 output samples after its bound (at 8 bits a drift
   that moves more than T in a 15-clock hold leaves the sample range within about 400 clocks); the
   default-set one has 3,413.
